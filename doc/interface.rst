@@ -284,26 +284,31 @@ Amplitude and phase
 * v = sum over i < W of b_i S_i (2^-8 count ns)
 
 The phase is invalid when u <= 0 or u < 2^12 x ``AMP_MIN``. Then tau = 0, the
-phase-invalid flag is set, and the correction below uses tau = 0.
+phase-invalid flag is set, and the correction below uses t = 0.
 
-Otherwise tau is v times a reciprocal of u. Let n = floor(log2 u) and let
-m = floor(u x 2^(15-n)), so 2^15 <= m < 2^16. With j = floor(m / 2^9) - 64
-and f = m mod 2^9, and the table T[k] = floor((2^22 + 64 + k) / (128 + 2k))
-for k = 0 to 64 (which is 2^21 / (64 + k) rounded half up):
+Otherwise the phase is v times a reciprocal of u. Let n = floor(log2 u) and
+let m = floor(u x 2^(23-n)), so 2^23 <= m < 2^24. With j = floor(m / 2^17) - 64
+and f = floor((m mod 2^17) / 2), and the table
+T[k] = floor((2^22 + 64 + k) / (128 + 2k)) for k = 0 to 64 (which is
+2^21 / (64 + k) rounded half up):
 
-* r0 = T[j] - floor((T[j] - T[j+1]) x f / 2^9) (interpolation)
-* e = floor(m x r0 / 2^15)
-* r1 = floor(r0 x (2^16 - e) / 2^15) (one Newton-Raphson step)
-* tau = floor((v x r1 + 2^(n+2)) / 2^(n+3)) (2^-8 ns)
+* r0 = T[j] - floor((T[j] - T[j+1]) x f / 2^16) (interpolation)
+* e = m x r0
+* d = floor((2^39 - e) / 2^16)
+* r1 = floor(r0 x d / 2^14) (one Newton-Raphson step)
+* t = floor((v x r1 + 2^(n+2)) / 2^(n+3)) (2^-16 ns)
 
-tau is then clamped to the signed 16-bit range, with the phase-clamped flag
-set when it is clamped.
+t is clamped to the range -2^23 to 2^23 - 1, and the reported phase is
+tau = sat16(floor((t + 2^7) / 2^8)) (2^-8 ns). The phase-clamped flag is set
+when either clamp acts. The correction uses the clamped t, which keeps the
+energy within one LSB of the float64 model where a phase rounded to 2^-8 ns
+would not.
 
 Correction and energy
 ~~~~~~~~~~~~~~~~~~~~~
 
-* F = 2^28 + k1 x tau + floor(k2 x tau^2 / 2^12) (2^-28)
-* A_c = floor((u x F + 2^27) / 2^28) (2^-12 counts)
+* F = 2^30 + floor(k1 x t / 2^6) + floor(k2 x floor(t^2 / 2^16) / 2^10) (2^-30)
+* A_c = floor((u x F + 2^29) / 2^30) (2^-12 counts)
 * E = floor((A_c x calib + 2^21) / 2^22) (2^-4 counts)
 
 E is clamped to the signed 20-bit range, with the energy-clamped flag set when
@@ -338,7 +343,7 @@ Coefficient banks
 -----------------
 
 There are two banks. Each holds, for every link and channel, one record of
-forty 16-bit coefficients, and one window length W (5 to M, 7 by default) and
+forty 16-bit coefficients, and one window length W (5 to M, 7 by default, or M when M is below 7) and
 signed window offset (-3 by default). In staging order the record is a_0 to
 a_8, b_0 to b_8, g_0 to g_8, h_0 to h_8, k1, k2, calib, threshold. Index
 positions i >= M are stored and ignored.
@@ -458,7 +463,10 @@ holds at least W x N bits and the link's raw buffer has room. Otherwise its
 raw samples are dropped, its raw-dropped flag and the header's raw-dropped flag
 are set, and the link's dropped-raw counter increments. The credit is a token
 bucket that gains ``raw_rate`` quarter bits every crossing up to ``raw_burst``
-bits, and loses W x N bits for each shipped channel. Records never wait for
+bits, and loses W x N bits for each shipped channel. The bucket keeps the bits
+spent and not yet earned back, and the credit is ``raw_burst`` less that
+amount, so the credit is full after reset and a write of ``raw_burst`` changes
+it at once. Records never wait for
 raw data. The exact crossing at which a credit runs out is not specified at
 the ports, but a fragment's raw mask, flags and raw words always agree.
 
@@ -472,7 +480,8 @@ Output stream
 Fragments of one link leave in event order. Fragments of different links
 interleave only at packet boundaries, and their order is not specified. The
 output arbiter serves links with complete fragments by deficit round robin on
-words, with a quantum of one largest fragment. When fragments are ready and
+words, with a quantum of one largest fragment. A fragment is sent whole, so a
+link's deficit can fall to one fragment below zero. When fragments are ready and
 TREADY is high, packets leave back to back with no idle cycle. TDATA and
 TLAST hold while TVALID is high and TREADY is low.
 
@@ -506,8 +515,8 @@ Offset   Name            Access  Reset          Fields
 0x028    LIVE            RO      0              active links
 0x02C    LINK_BUSY       RO      all ones       per-link busy
 0x030    BANK_COUNT      RO      0              11:0 bank 0, 27:16 bank 1 link events in flight
-0x040    BANK0_WINDOW    RW      0xFD07         3:0 W, 15:8 signed offset (idle bank only)
-0x044    BANK1_WINDOW    RW      0xFD07         3:0 W, 15:8 signed offset (idle bank only)
+0x040    BANK0_WINDOW    RW      0xFD07 (1)     3:0 W, 15:8 signed offset (idle bank only)
+0x044    BANK1_WINDOW    RW      0xFD07 (1)     3:0 W, 15:8 signed offset (idle bank only)
 0x050    COEF_CMD        RW      0              1:0 command (1 store, 2 load), 4 bank,
                                                 11:8 link, 15:12 channel
 0x080    STAGING0-19     RW      0              staging words 0 to 19 (0x080 to 0x0CC)
@@ -516,6 +525,8 @@ Offset   Name            Access  Reset          Fields
 0x108    EVID_MISMATCH   RO      0              event ID jumps
 0x10C    TIMING_ERRORS   RO      0              irregular strobes
 =======  ==============  ======  =============  ===============================================
+
+(1) W resets to 7, or to M when M is below 7 (0xFD05 or 0xFD06).
 
 A write of ``BANKn_WINDOW`` with W outside 5 to M is refused. A write of
 ``COEF_CMD`` is refused when the command is not 1 or 2, the link is not below
@@ -594,6 +605,7 @@ Accept and strobe                               accept evaluated against the new
 Frame and strobe                                frame belongs to the interval the strobe opens
 Counter read and increment                      read returns the old value, the increment is kept
 Counter clear and increment                     counter is zero, the increment is lost
+Sticky bit set and its write-1-to-clear         bit stays set
 Swap taking effect and a store                  cannot meet: a store to the swap's bank is refused
                                                 while armed
 Accept and a write of ``SWAP_CTRL``             the accept sees the arm state before the write

@@ -1,0 +1,32 @@
+SHELL := /bin/bash
+
+VENV ?= .venv
+PYTEST ?= $(VENV)/bin/pytest
+JOBS ?= 4
+
+FILE_LIST := rtl/sch_top.f
+TB_TOP := dv/tb/sch_tb_top.sv
+WAIVERS := rtl/lint/verilator.vlt
+SMALL := LINKS=4 CHANNELS=6 MAX_WINDOW=5 SAMPLE_W=10 PIPES=1
+
+VERILATOR_LINT := verilator --lint-only -Wall $(WAIVERS) -F $(FILE_LIST)
+SLANG := slang -q -Werror -F $(FILE_LIST)
+
+.PHONY: ci lint elab test
+
+ci: lint elab test
+
+lint:
+	$(VERILATOR_LINT) --top-module sch_top
+	$(VERILATOR_LINT) $(TB_TOP) --top-module sch_tb_top $(addprefix -G,$(SMALL))
+	$(SLANG) --top sch_top
+	$(SLANG) $(TB_TOP) --top sch_tb_top $(addprefix -G ,$(SMALL))
+
+# read_slang ties undriven nets to x, which hides them from check, so slang looks for them first
+elab:
+	$(SLANG) -Wunassigned-variable -Wundriven-port --top sch_top
+	mkdir -p build
+	TMPDIR=/tmp yosys -q -l build/elab.log syn/elab.ys
+
+test:
+	$(PYTEST) dv/tests -n $(JOBS)

@@ -1,0 +1,112 @@
+import fcntl
+import hashlib
+import json
+import os
+import re
+from pathlib import Path
+
+from cocotb_tools import runner as cocotb_runner
+from cocotb_tools.check_results import get_results
+
+ROOT = Path(__file__).resolve().parents[2]
+TOP_FILE_LIST = ROOT / "rtl" / "sch_top.f"
+TB_TOP = ROOT / "dv" / "tb" / "sch_tb_top.sv"
+WAIVERS = ROOT / "rtl" / "lint" / "verilator.vlt"
+SIM_ROOT = ROOT / "build" / "sim"
+PYTHON_PATH = [ROOT / "dv" / "tests", ROOT / "dv"]
+
+BUILD_JOBS = 2
+BUILD_ARGS = [
+    "--assert",
+    "-j",
+    str(BUILD_JOBS),
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+]
+
+# cocotb runs make with up to four jobs, too many on a machine shared by the team
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+
+
+def read_file_list(path: Path) -> list[Path]:
+    sources = []
+    for line in path.read_text().splitlines():
+        entry = line.split("//")[0].strip()
+        if entry:
+            sources.append((path.parent / entry).resolve())
+    return sources
+
+
+def build_folder(toplevel: str, settings: dict) -> Path:
+    digest = hashlib.sha1(json.dumps(settings, sort_keys=True).encode()).hexdigest()
+    return SIM_ROOT / f"{toplevel}-{digest[:10]}"
+
+
+def run(
+    test_module: str,
+    toplevel: str,
+    parameters: dict | None = None,
+    file_list: Path | None = TOP_FILE_LIST,
+    extra_sources: list[Path] | None = None,
+    seed: int = 1,
+    testcase: str | None = None,
+    plusargs: list[str] | None = None,
+    waves: bool = False,
+) -> None:
+    parameters = dict(parameters or {})
+    sources = read_file_list(file_list) if file_list else []
+    sources += [Path(source).resolve() for source in extra_sources or []]
+    if not sources:
+        raise ValueError("no sources to build")
+
+    settings = {
+        "sources": [str(source) for source in sources],
+        "parameters": {name: str(value) for name, value in parameters.items()},
+        "build_args": BUILD_ARGS,
+        "waves": waves,
+    }
+    build_dir = build_folder(toplevel, settings)
+    build_dir.mkdir(parents=True, exist_ok=True)
+
+    simulator = cocotb_runner.get_runner("verilator")
+
+    # parallel tests of one build wait here while the first one compiles it
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        simulator.build(
+            sources=[cocotb_runner.VerilatorControlFile(WAIVERS)] + sources,
+            hdl_toplevel=toplevel,
+            parameters=parameters,
+            build_args=BUILD_ARGS,
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+            waves=waves,
+        )
+
+    test_name = os.environ.get("PYTEST_CURRENT_TEST", test_module).split(" ")[0]
+    run_dir = build_dir / re.sub(r"[^A-Za-z0-9_.-]+", "_", test_name)
+    python_path = [str(path) for path in PYTHON_PATH]
+    if os.environ.get("PYTHONPATH"):
+        python_path.append(os.environ["PYTHONPATH"])
+
+    results = simulator.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        testcase=testcase,
+        seed=seed,
+        plusargs=[
+            "+verilator+rand+reset+2",
+            f"+verilator+seed+{seed}",
+        ]
+        + list(plusargs or []),
+        extra_env={"PYTHONPATH": os.pathsep.join(python_path)},
+        build_dir=build_dir,
+        test_dir=run_dir,
+        waves=waves,
+    )
+
+    tests, failed = get_results(results)
+    assert tests > 0, f"{test_module} ran no cocotb test"
+    assert failed == 0, f"{failed} of {tests} cocotb tests failed"
