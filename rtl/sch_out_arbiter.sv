@@ -1,0 +1,459 @@
+module sch_out_arbiter
+  import sch_pkg::*;
+#(
+    parameter sch_cfg_t CFG = SCH_CFG_DEFAULT,
+    parameter type link_ctrl_t = sch_link_ctrl_t,
+    parameter type rec_wr_t = sch_rec_wr_t,
+    parameter type raw_wr_t = sch_raw_wr_t,
+    parameter type raw_debit_t = sch_raw_debit_t,
+    localparam int unsigned Links = CFG.links,
+    localparam int unsigned Pipes = CFG.pipelines
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic xing_tick_i,
+
+    // only the raw credit fields are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input link_ctrl_t [Links-1:0] link_ctrl_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // reservations
+    input logic reserve_valid_i,
+    input logic [SCH_LINK_W-1:0] reserve_link_i,
+    output logic [Links-1:0][SCH_REC_AW:0] rec_free_o,
+    output logic [Links-1:0][SCH_REC_AW-1:0] rec_alloc_ptr_o,
+
+    // packer writes
+    input rec_wr_t [Pipes-1:0] rec_wr_i,
+    input raw_wr_t [Pipes-1:0] raw_wr_i,
+    output logic [Pipes-1:0] wr_ready_o,
+    input raw_debit_t [Pipes-1:0] raw_debit_i,
+    output logic [Links-1:0][SCH_RAW_BITS_W-1:0] raw_credit_o,
+    output logic [Links-1:0][SCH_RAW_AW:0] raw_free_o,
+    output logic [Pipes-1:0] commit_valid_o,
+    output logic [Pipes-1:0][SCH_LINK_W-1:0] commit_link_o,
+    output logic [Pipes-1:0] commit_bank_o,
+
+    // daq stream
+    output logic m_axis_tvalid_o,
+    input logic m_axis_tready_i,
+    output logic [SCH_AXI_W-1:0] m_axis_tdata_o,
+    output logic m_axis_tlast_o
+);
+
+  localparam int unsigned RecAW = $clog2(CFG.record_fifo_depth);
+  localparam int unsigned FragWords = sch_fragment_rec_words(CFG);
+  localparam int unsigned RawMaxWords = sch_raw_max_words(CFG);
+  localparam int unsigned Quantum = FragWords + RawMaxWords;
+  localparam int unsigned DeficitW = $clog2(Quantum + 1) + 1;
+  localparam logic signed [DeficitW-1:0] QuantumDeficit = DeficitW'(Quantum);
+  localparam int unsigned RecLeftW = $clog2(FragWords + 1);
+  localparam int unsigned MaxChanBits = CFG.max_window * CFG.sample_width;
+  localparam int unsigned ChanBitsW = $clog2(MaxChanBits + 1);
+  localparam int unsigned LinkIdxW = (Links > 1) ? $clog2(Links) : 1;
+  localparam int unsigned PipeW = (Pipes > 1) ? $clog2(Pipes) : 1;
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned BeatW = SCH_RAW_WORDS_W + 1;
+
+  typedef struct packed {
+    logic last;
+    logic [SCH_AXI_W-1:0] data;
+  } out_word_t;
+
+  if (Pipes < 1 || Pipes > 2) begin : g_pipes_check
+    $error("the write arbitration serves one or two packers");
+  end
+
+  // the raw count of a fragment must be back before its last record word is read
+  if (FragWords < 3) begin : g_frag_check
+    $error("fragments need at least two record words");
+  end
+
+  // write arbitration
+  logic clash;
+  logic [PipeW-1:0] favored;
+  logic [Pipes-1:0] rec_take;
+  logic [Pipes-1:0] raw_take;
+
+  always_comb begin
+    clash = 1'b0;
+    wr_ready_o = '1;
+    for (int p = 0; p < Pipes; p++) begin
+      for (int q = 0; q < Pipes; q++) begin
+        if (p != q && ((rec_wr_i[p].valid && rec_wr_i[q].valid &&
+                        rec_wr_i[p].link == rec_wr_i[q].link) ||
+                       (raw_wr_i[p].valid && raw_wr_i[q].valid &&
+                        raw_wr_i[p].link == raw_wr_i[q].link))) begin
+          clash = 1'b1;
+          if (favored != PipeW'(p)) begin
+            wr_ready_o[p] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < Pipes; p++) begin
+      rec_take[p] = rec_wr_i[p].valid && wr_ready_o[p];
+      raw_take[p] = raw_wr_i[p].valid && wr_ready_o[p];
+    end
+  end
+
+  // the loser of a clash wins the next one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      favored <= '0;
+    end else if (clash) begin
+      favored <= favored + 1'b1;
+    end
+  end
+
+  // commits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_o <= '0;
+      commit_link_o  <= '0;
+      commit_bank_o  <= '0;
+    end else begin
+      for (int p = 0; p < Pipes; p++) begin
+        commit_valid_o[p] <= rec_take[p] && rec_wr_i[p].commit;
+        commit_link_o[p]  <= rec_wr_i[p].link;
+        commit_bank_o[p]  <= rec_wr_i[p].bank;
+      end
+    end
+  end
+
+  // link buffers and credits
+  logic [Links-1:0] ready;
+  logic [Links-1:0] rec_re;
+  logic [Links-1:0] start;
+  logic [Links-1:0] raw_re;
+  logic [Links-1:0][SCH_AXI_W-1:0] rec_rdata;
+  logic [Links-1:0][SCH_AXI_W-1:0] raw_rdata;
+
+  for (genvar l = 0; l < Links; l++) begin : g_link
+    logic rec_we;
+    logic commit;
+    logic [RecAW-1:0] rec_waddr;
+    logic [SCH_AXI_W-1:0] rec_wdata;
+    logic raw_we;
+    logic [SCH_AXI_W-1:0] raw_wdata;
+    logic [Pipes-1:0][ChanBitsW-1:0] debit;
+    logic [Pipes-1:0] rec_hits;
+    logic [Pipes-1:0] raw_hits;
+
+    always_comb begin
+      rec_we = 1'b0;
+      commit = 1'b0;
+      rec_waddr = '0;
+      rec_wdata = '0;
+      raw_we = 1'b0;
+      raw_wdata = '0;
+      for (int p = 0; p < Pipes; p++) begin
+        rec_hits[p] = rec_take[p] && rec_wr_i[p].link == SCH_LINK_W'(l);
+        raw_hits[p] = raw_take[p] && raw_wr_i[p].link == SCH_LINK_W'(l);
+        if (rec_hits[p]) begin
+          rec_we = 1'b1;
+          commit = rec_wr_i[p].commit;
+          rec_waddr = rec_wr_i[p].addr[RecAW-1:0];
+          rec_wdata = rec_wr_i[p].data;
+        end
+        if (raw_hits[p]) begin
+          raw_we = 1'b1;
+          raw_wdata = raw_wr_i[p].data;
+        end
+        if (raw_debit_i[p].valid && raw_debit_i[p].link == SCH_LINK_W'(l)) begin
+          debit[p] = raw_debit_i[p].bits[ChanBitsW-1:0];
+        end else begin
+          debit[p] = '0;
+        end
+      end
+    end
+
+    sch_out_buffer #(
+        .CFG(CFG)
+    ) u_buffer (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .reserve_i      (reserve_valid_i && reserve_link_i == SCH_LINK_W'(l)),
+        .rec_free_o     (rec_free_o[l]),
+        .rec_alloc_ptr_o(rec_alloc_ptr_o[l]),
+        .rec_we_i       (rec_we),
+        .rec_waddr_i    (rec_waddr),
+        .rec_wdata_i    (rec_wdata),
+        .commit_i       (commit),
+        .raw_we_i       (raw_we),
+        .raw_wdata_i    (raw_wdata),
+        .raw_free_o     (raw_free_o[l]),
+        .ready_o        (ready[l]),
+        .rec_re_i       (rec_re[l]),
+        .start_i        (start[l]),
+        .rec_rdata_o    (rec_rdata[l]),
+        .raw_re_i       (raw_re[l]),
+        .raw_rdata_o    (raw_rdata[l])
+    );
+
+    sch_raw_credit #(
+        .CFG(CFG)
+    ) u_credit (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .tick_i  (xing_tick_i),
+        .rate_i  (link_ctrl_i[l].raw_rate),
+        .burst_i (link_ctrl_i[l].raw_burst),
+        .debit_i (debit),
+        .credit_o(raw_credit_o[l])
+    );
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rec_hits));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(raw_hits));
+  end
+
+  // reader state
+  logic active;
+  logic [SCH_LINK_W-1:0] cur_link;
+  logic [RecLeftW-1:0] rec_left;
+  logic [SCH_RAW_WORDS_W-1:0] raw_left;
+  logic signed [DeficitW-1:0] cur_deficit;
+  logic [Links-1:0][DeficitW-1:0] deficit;
+  logic cand_valid;
+  logic [SCH_LINK_W-1:0] cand_link;
+
+  // reads in flight
+  logic read_valid;
+  logic [SCH_LINK_W-1:0] read_link;
+  logic read_raw;
+  logic read_header;
+  logic read_last;
+  logic [SCH_AXI_W-1:0] read_data;
+
+  // the reader looks only at the raw count, the assertions also at marker and link
+  // verilator lint_off UNUSEDSIGNAL
+  sch_header_t read_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // output queue
+  out_word_t out_head;
+  logic out_full;
+  logic out_empty;
+  logic [OutCountW-1:0] out_count;
+
+  // next link in round robin order after the current one
+  logic first_any;
+  logic [SCH_LINK_W-1:0] first_link;
+  logic upper_any;
+  logic [SCH_LINK_W-1:0] upper_link;
+
+  always_comb begin
+    first_any  = 1'b0;
+    first_link = '0;
+    upper_any  = 1'b0;
+    upper_link = '0;
+    for (int l = Links - 1; l >= 0; l--) begin
+      if (ready[l]) begin
+        first_any  = 1'b1;
+        first_link = SCH_LINK_W'(l);
+      end
+      if (ready[l] && SCH_LINK_W'(l) > cur_link) begin
+        upper_any  = 1'b1;
+        upper_link = SCH_LINK_W'(l);
+      end
+    end
+  end
+
+  // the candidate is registered, which is safe because only the current link loses readiness
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid <= 1'b0;
+      cand_link  <= '0;
+    end else begin
+      cand_valid <= first_any;
+      cand_link  <= upper_any ? upper_link : first_link;
+    end
+  end
+
+  // issue
+  logic [OutCountW:0] out_used;
+  logic space;
+  logic issue;
+  logic issue_rec;
+  logic issue_raw;
+  logic issue_header;
+  logic issue_last;
+  logic advance;
+  logic cur_ready;
+  logic keep;
+  logic switch_link;
+  logic signed [DeficitW-1:0] leave_deficit;
+  logic signed [DeficitW-1:0] stored_deficit;
+  logic signed [DeficitW-1:0] carried_deficit;
+  logic signed [DeficitW-1:0] visit_deficit;
+  logic signed [DeficitW-1:0] fragment_size;
+
+  assign out_used = (OutCountW + 1)'(out_count) + (OutCountW + 1)'(read_valid);
+  assign space = out_used < (OutCountW + 1)'(OutDepth);
+  assign issue = active && space;
+  assign issue_rec = issue && rec_left != '0;
+  assign issue_raw = issue && rec_left == '0;
+  assign issue_header = issue && rec_left == RecLeftW'(FragWords);
+  assign issue_last = issue && ((rec_left == RecLeftW'(1) && raw_left == '0) ||
+                                (rec_left == '0 && raw_left == SCH_RAW_WORDS_W'(1)));
+
+  for (genvar l = 0; l < Links; l++) begin : g_read
+    assign rec_re[l] = issue_rec && cur_link == SCH_LINK_W'(l);
+    assign start[l]  = issue_header && cur_link == SCH_LINK_W'(l);
+    assign raw_re[l] = issue_raw && cur_link == SCH_LINK_W'(l);
+  end
+
+  // deficit round robin, a visit lasts while the deficit stays positive
+  assign advance = issue_last || !active;
+  assign cur_ready = ready[cur_link[LinkIdxW-1:0]];
+  assign keep = cur_ready && cur_deficit > 0;
+  assign switch_link = cand_valid && (cand_link != cur_link || cur_ready);
+  assign leave_deficit = (!cur_ready && cur_deficit > 0) ? '0 : cur_deficit;
+  assign stored_deficit = deficit[cand_link[LinkIdxW-1:0]];
+  assign carried_deficit = (cand_link == cur_link) ? leave_deficit : stored_deficit;
+  assign visit_deficit = QuantumDeficit + carried_deficit;
+  assign fragment_size = DeficitW'(FragWords) + DeficitW'(read_hdr.raw_words);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active      <= 1'b0;
+      cur_link    <= '0;
+      rec_left    <= '0;
+      raw_left    <= '0;
+      cur_deficit <= '0;
+      deficit     <= '0;
+    end else if (advance) begin
+      raw_left <= '0;
+      if (keep) begin
+        active   <= 1'b1;
+        rec_left <= RecLeftW'(FragWords);
+      end else if (switch_link) begin
+        active <= 1'b1;
+        cur_link <= cand_link;
+        rec_left <= RecLeftW'(FragWords);
+        cur_deficit <= visit_deficit;
+        deficit[cur_link[LinkIdxW-1:0]] <= leave_deficit;
+      end else begin
+        active <= 1'b0;
+        rec_left <= '0;
+        cur_deficit <= leave_deficit;
+      end
+    end else if (read_valid && read_header) begin
+      raw_left <= read_hdr.raw_words;
+      cur_deficit <= cur_deficit - fragment_size;
+      if (issue_rec) begin
+        rec_left <= rec_left - 1'b1;
+      end
+    end else if (issue_rec) begin
+      rec_left <= rec_left - 1'b1;
+    end else if (issue_raw) begin
+      raw_left <= raw_left - 1'b1;
+    end
+  end
+
+  // ram reads return one cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid  <= 1'b0;
+      read_link   <= '0;
+      read_raw    <= 1'b0;
+      read_header <= 1'b0;
+      read_last   <= 1'b0;
+    end else begin
+      read_valid  <= issue;
+      read_link   <= cur_link;
+      read_raw    <= issue_raw;
+      read_header <= issue_header;
+      read_last   <= issue_last;
+    end
+  end
+
+  assign read_data = read_raw ? raw_rdata[read_link[LinkIdxW-1:0]] :
+      rec_rdata[read_link[LinkIdxW-1:0]];
+  assign read_hdr = read_data;
+
+  // the queue covers the read latency, so words leave back to back
+  sch_fifo #(
+      .data_t(out_word_t),
+      .DEPTH (OutDepth)
+  ) u_out_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (read_valid),
+      .data_i ({read_last, read_data}),
+      .full_o (out_full),
+      .pop_i  (m_axis_tvalid_o && m_axis_tready_i),
+      .data_o (out_head),
+      .empty_o(out_empty),
+      .count_o(out_count)
+  );
+
+  assign m_axis_tvalid_o = !out_empty;
+  assign m_axis_tdata_o  = out_head.data;
+  assign m_axis_tlast_o  = out_head.last;
+
+  // packet monitor for the assertions
+  logic handshake;
+  logic out_hold;
+  // verilator lint_off UNUSEDSIGNAL
+  sch_header_t out_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [BeatW-1:0] out_beat;
+  logic [BeatW-1:0] out_length;
+  logic [BeatW-1:0] expected_length;
+
+  assign handshake = m_axis_tvalid_o && m_axis_tready_i;
+  assign out_hold = m_axis_tvalid_o && !m_axis_tready_i;
+  assign out_hdr = m_axis_tdata_o;
+  assign expected_length = (out_beat == '0) ? BeatW'(FragWords) + BeatW'(out_hdr.raw_words) :
+      out_length;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_beat   <= '0;
+      out_length <= '0;
+    end else if (handshake) begin
+      out_beat   <= m_axis_tlast_o ? '0 : out_beat + 1'b1;
+      out_length <= expected_length;
+    end
+  end
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_hold |=> m_axis_tvalid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_hold |=> $stable(out_head));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      handshake |-> m_axis_tlast_o == (out_beat + 1'b1 == expected_length));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      handshake && out_beat == '0 |-> out_hdr.marker == SCH_HEADER_MARKER);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid |-> !out_full);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_valid && read_header |->
+      read_hdr.marker == SCH_HEADER_MARKER && 32'(read_hdr.raw_words) <= RawMaxWords &&
+      read_hdr.link == read_link);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_valid && read_header |-> !advance && !issue_raw);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cur_deficit > -QuantumDeficit && cur_deficit <= QuantumDeficit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reserve_valid_i |-> 32'(reserve_link_i) < Links);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !active |-> rec_left == '0);
+
+  for (genvar p = 0; p < Pipes; p++) begin : g_pipe_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_ready_o[p] |-> clash);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rec_wr_i[p].valid |-> 32'(rec_wr_i[p].link) < Links &&
+        32'(rec_wr_i[p].addr) < CFG.record_fifo_depth);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        raw_wr_i[p].valid |-> 32'(raw_wr_i[p].link) < Links);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        raw_debit_i[p].valid |-> 32'(raw_debit_i[p].link) < Links);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        raw_debit_i[p].valid |-> 32'(raw_debit_i[p].bits) <= MaxChanBits);
+  end
+
+endmodule
