@@ -12,7 +12,7 @@ SMALL := LINKS=4 CHANNELS=6 MAX_WINDOW=5 SAMPLE_W=10 PIPES=1
 VERILATOR_LINT := verilator --lint-only -Wall $(WAIVERS) -F $(FILE_LIST)
 SLANG := slang -q -Werror -F $(FILE_LIST)
 
-.PHONY: ci lint elab test
+.PHONY: ci lint elab test accuracy
 
 ci: lint elab test
 
@@ -30,3 +30,6 @@ elab:
 
 test:
 	$(PYTEST) dv/tests -n $(JOBS)
+
+accuracy:
+	$(PYTEST) dv/tests/test_filter_pipe.py -k test_filter_accuracy -s
