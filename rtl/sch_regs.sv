@@ -598,7 +598,7 @@ module sch_regs
         raw_dropped_q[l] <= '0;
       end else begin
         events_q[l] <= events_q[l] + DataW'(commits);
-        errors_q[l] <= errors_q[l] + DataW'(link_errored_i[l] && link_ctrl_q[l].enable);
+        errors_q[l] <= errors_q[l] + DataW'(link_errored_i[l]);
         busy_xings_q[l] <= busy_xings_q[l] + DataW'(xing_tick_i && link_busy_i[l]);
         raw_dropped_q[l] <= raw_dropped_q[l] + DataW'(drops);
       end

@@ -2,6 +2,7 @@ import random
 from collections import deque
 
 import cocotb
+from cocotb.handle import Immediate
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
@@ -400,8 +401,9 @@ class Bench:
 
 
 async def start(dut, seed):
-    dut.clk_i.value = 0
-    dut.rst_ni.value = 0
+    # written before the first evaluation, which could otherwise see a random rising clock edge
+    dut.clk_i.value = Immediate(0)
+    dut.rst_ni.value = Immediate(0)
     dut.queue_entry_i.value = 0
     dut.queue_expired_i.value = 0
     dut.queue_wr_ptr_i.value = 0
@@ -511,7 +513,4 @@ def test_builder_unit(link):
             ROOT / "rtl" / "sch_event_builder.sv",
         ],
         seed=link + 1,
-        # Verilator randomizes a top-level port apart from its internal copy, which can make a
-        # clock edge at time 0 with reset high. Zero initial values keep the assertions quiet there.
-        plusargs=["+verilator+rand+reset+0"],
     )

@@ -2,6 +2,7 @@ import random
 from collections import deque
 
 import cocotb
+from cocotb.handle import Immediate
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
@@ -116,8 +117,9 @@ def random_desc(rng, evid, max_window):
 
 
 async def start_clock(dut):
-    dut.rst_ni.value = 0
-    dut.clk_i.value = 0
+    # written before the first evaluation, which could otherwise see a random rising clock edge
+    dut.rst_ni.value = Immediate(0)
+    dut.clk_i.value = Immediate(0)
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk_i, 4, unit="ns").start())
 
