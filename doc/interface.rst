@@ -376,6 +376,10 @@ fragments is completed in the output buffer.
 
 Because a swap always goes towards the bank that is not active, and no store
 is accepted to that bank while a swap is armed, a store never meets a swap.
+The idle state, as shown in ``STATUS`` and as used to accept a store, follows
+a change of the enable or the arm within four cycles, and a change of a count
+at once. Software that clears the enable therefore polls ``STATUS`` until the
+bank it needs is idle.
 
 Fragment format
 ---------------
@@ -513,7 +517,7 @@ Offset   Name            Access  Reset          Fields
                                                 4 busy, 20:16 queue entries
 0x024    STICKY          W1C     0              0 timing error, 1 accept lost, 2 event ID jump
 0x028    LIVE            RO      0              active links
-0x02C    LINK_BUSY       RO      all ones       per-link busy
+0x02C    LINK_BUSY       RO      0              per-link busy (all ones during reset)
 0x030    BANK_COUNT      RO      0              11:0 bank 0, 27:16 bank 1 link events in flight
 0x040    BANK0_WINDOW    RW      0xFD07 (1)     3:0 W, 15:8 signed offset (idle bank only)
 0x044    BANK1_WINDOW    RW      0xFD07 (1)     3:0 W, 15:8 signed offset (idle bank only)
