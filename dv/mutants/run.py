@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+from draw import ROOT, TABLE, read_table, write_table
+
+WORK = ROOT / "build" / "mutants"
+ACCEPTED_SURVIVORS = ("waived", "equivalent")
+
+
+def prepare(folder, mutant=None):
+    """Copy rtl/ and dv/ into folder and apply the mutant, if any."""
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    skip = shutil.ignore_patterns("__pycache__", ".pytest_cache", "mutants")
+    shutil.copytree(ROOT / "rtl", folder / "rtl", ignore=skip)
+    shutil.copytree(ROOT / "dv", folder / "dv", ignore=skip)
+    if mutant is None:
+        return True
+
+    path = folder / mutant.file
+    lines = path.read_text().splitlines(keepends=True)
+    if mutant.line > len(lines) or lines[mutant.line - 1].strip() != mutant.old:
+        return False
+    line = lines[mutant.line - 1]
+    indent = line[: len(line) - len(line.lstrip())]
+    ending = "\n" if line.endswith("\n") else ""
+    lines[mutant.line - 1] = indent + mutant.new + ending
+    path.write_text("".join(lines))
+    return True
+
+
+def built(folder):
+    """False when a simulator build under folder has no executable."""
+    builds = [path for path in (folder / "build" / "sim").glob("*-*") if path.is_dir()]
+    for build in builds:
+        toplevel = build.name.rsplit("-", 1)[0]
+        if not (build / toplevel).is_file():
+            return False
+    return bool(builds)
+
+
+def run_test(folder, test, timeout):
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", test]
+    environment = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
+    started = time.monotonic()
+    with open(folder / "pytest.log", "w") as log:
+        process = subprocess.Popen(
+            command, cwd=folder, stdout=log, stderr=subprocess.STDOUT, env=environment, start_new_session=True
+        )
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    return code, time.monotonic() - started
+
+
+def outcome(folder, code):
+    if code is None:
+        return "timeout"
+    if code == 0:
+        return "survived"
+    if not built(folder):
+        return "no-build"
+    text = (folder / "pytest.log").read_text(errors="replace")
+    if "Assertion failed" in text:
+        return "killed (assertion)"
+    if code == 1:
+        return "killed"
+    return "error"
+
+
+def run_baseline(test, timeout):
+    folder = WORK / "baseline" / test.replace("/", "_").replace(":", "_").replace("[", "_").strip("]")
+    prepare(folder)
+    code, seconds = run_test(folder, test, timeout)
+    return {"test": test, "result": "passed" if code == 0 else outcome(folder, code), "seconds": seconds}
+
+
+def run_mutant(mutant, timeout):
+    folder = WORK / mutant.ident
+    if not prepare(folder, mutant):
+        return {"id": mutant.ident, "result": "line gone", "seconds": 0.0}
+    code, seconds = run_test(folder, mutant.test, timeout)
+    result = outcome(folder, code)
+    if result.startswith("killed"):
+        shutil.rmtree(folder / "build", ignore_errors=True)
+    return {"id": mutant.ident, "result": result, "seconds": seconds}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Apply each mutant to a copy of the RTL and run its test.")
+    parser.add_argument("ids", nargs="*", help="mutant ids, all rows when none")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock seconds a run")
+    parser.add_argument("--no-baseline", action="store_true", help="skip the runs on unmutated RTL")
+    parser.add_argument("--update", action="store_true", help="write the results into the table")
+    args = parser.parse_args()
+
+    mutants = read_table()
+    chosen = [mutant for mutant in mutants if not args.ids or mutant.ident in args.ids]
+    missing = set(args.ids) - {mutant.ident for mutant in chosen}
+    if missing:
+        parser.error(f"no such mutant: {', '.join(sorted(missing))}")
+
+    # equivalent rows stand on their proof, not on a run
+    to_run = [mutant for mutant in chosen if mutant.result != "equivalent"]
+    tests = [] if args.no_baseline else sorted({mutant.test for mutant in to_run})
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baselines = [pool.submit(run_baseline, test, args.timeout) for test in tests]
+        runs = [pool.submit(run_mutant, mutant, args.timeout) for mutant in to_run]
+        baseline_results = [future.result() for future in baselines]
+        results = {result["id"]: result for result in (future.result() for future in runs)}
+
+    failures = []
+    for baseline in baseline_results:
+        print(f"baseline  {baseline['result']:20} {baseline['seconds']:6.0f} s  {baseline['test']}")
+        if baseline["result"] != "passed":
+            failures.append(f"baseline of {baseline['test']} {baseline['result']}")
+
+    for mutant in chosen:
+        result = results.get(mutant.ident, {"result": mutant.result, "seconds": 0.0})
+        print(f"{mutant.ident:8}  {result['result']:20} {result['seconds']:6.0f} s  {mutant.unit}:{mutant.line}")
+        if result["result"].startswith("killed"):
+            continue
+        if result["result"] == "survived" and mutant.result in ACCEPTED_SURVIVORS:
+            continue
+        if result["result"] == "equivalent":
+            continue
+        failures.append(f"{mutant.ident} {result['result']}")
+
+    (WORK / "results.json").write_text(
+        json.dumps({"baselines": baseline_results, "mutants": list(results.values())}, indent=2) + "\n"
+    )
+    if args.update:
+        for mutant in mutants:
+            if mutant.ident in results and mutant.result not in ACCEPTED_SURVIVORS:
+                mutant.result = results[mutant.ident]["result"]
+        write_table(mutants, TABLE)
+
+    for failure in failures:
+        print(f"FAIL {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
