@@ -109,9 +109,9 @@ Bits of the frame   Content
 ``[C*N +: 8]``      low eight bits of the frame's BCID
 ==================  ====================================================
 
-The block counts strobes in a 16-bit crossing counter K. The strobe that
-makes the counter K opens the interval of crossing K, which lasts until the
-next strobe. A frame presented in the same cycle as a strobe belongs to the
+The block counts strobes in a 16-bit crossing counter K, which is zero after
+reset, so the first strobe opens crossing 1. The strobe that makes the counter
+K opens the interval of crossing K, which lasts until the next strobe. A frame presented in the same cycle as a strobe belongs to the
 interval that this strobe opens.
 
 Each link has an arrival delay D (0 to 15 crossings). A frame that arrives in
@@ -160,7 +160,7 @@ the event is tagged with. All crossing arithmetic is modulo 2^16.
 The accept's event ID is compared with the event ID that the most recent
 strobe announced (the same-cycle strobe, if any). A difference flags the
 event as an event ID jump in all its fragments and increments the event ID
-mismatch counter.
+mismatch counter. Only queued accepts are compared and counted.
 
 Accepts are ignored while the global enable is clear or while the block is in
 reset. An accept that finds the accept queue full (16 events) is dropped,
@@ -189,14 +189,17 @@ A link joins in two ways:
   first crossing of the clean run that allowed the rejoin.
 
 The joining bit clears at the first accept whose live mask includes the link,
-or when K - S_l reaches 1,024.
+or when K - S_l reaches 1,024. A rejoin after a clean run of 1,024 crossings or
+more therefore leaves the joining bit clear.
 
 Error score and quarantine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each enabled link keeps a leaky-bucket error score. Every errored crossing
 adds the link's error weight, and every clean crossing subtracts one, with the
-score held between zero and the error limit. The link is quarantined when any
+score held between zero and the error limit. The clamp is applied at every
+crossing, so a limit lowered below the score quarantines the link at the next
+crossing. The link is quarantined when any
 of these holds:
 
 * the score reaches the error limit (a limit of zero disables this cause),
@@ -601,6 +604,17 @@ negative                                             energy keeps its sign
 
 Requests that meet
 ------------------
+
+A register write completes in the cycle in which PREADY is high. Frames,
+strobes and accepts from the next cycle on see the written value, and those in
+the completing cycle or earlier see the old one. In particular, a strobe
+writes the row that it closes with the arrival delay and orbit length in force
+before its own cycle, and the clean-since crossing of an enable is counted
+from the crossing that is current in the cycle after the write completes. An
+accept sees the link health and live state of the cycles before its own, and
+a strobe in the accept's cycle changes only its crossing, BCID, announced
+event ID and irregular-strobe record, so the row that the strobe closes
+counts for later accepts only.
 
 ==============================================  =========================================================
 Requests in one cycle                           Outcome

@@ -177,31 +177,31 @@ module sch_top
       .accept_t(sch_accept_t),
       .link_state_t(sch_link_state_t)
   ) u_trigger_sync (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .strobe_i      (strobe_i),
-      .strobe_bcid_i (strobe_bcid_i),
-      .strobe_evid_i (strobe_evid_i),
-      .accept_i      (accept_i),
-      .accept_bcid_i (accept_bcid_i),
-      .accept_evid_i (accept_evid_i),
-      .gctrl_i       (gctrl),
-      .swap_arm_i    (swap_arm),
-      .link_state_i  (link_state),
-      .link_busy_i   (link_busy),
-      .builder_ptr_i (builder_ptr),
-      .commit_valid_i(commit_valid),
-      .commit_bank_i (commit_bank),
-      .xing_tick_o   (xing_tick),
-      .xing_o        (xing),
-      .xing_bcid_o   (xing_bcid),
-      .join_done_o   (join_done),
-      .queue_entry_o (queue_entry),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .strobe_i       (strobe_i),
+      .strobe_bcid_i  (strobe_bcid_i),
+      .strobe_evid_i  (strobe_evid_i),
+      .accept_i       (accept_i),
+      .accept_bcid_i  (accept_bcid_i),
+      .accept_evid_i  (accept_evid_i),
+      .gctrl_i        (gctrl),
+      .swap_arm_i     (swap_arm),
+      .link_state_i   (link_state),
+      .link_busy_i    (link_busy),
+      .builder_ptr_i  (builder_ptr),
+      .commit_valid_i (commit_valid),
+      .commit_bank_i  (commit_bank),
+      .xing_tick_o    (xing_tick),
+      .xing_o         (xing),
+      .xing_bcid_o    (xing_bcid),
+      .join_done_o    (join_done),
+      .queue_entry_o  (queue_entry),
       .queue_expired_o(queue_expired),
-      .queue_wr_ptr_o(queue_wr_ptr),
-      .busy_o        (busy_o),
-      .status_o      (sync_status),
-      .count_o       (global_count)
+      .queue_wr_ptr_o (queue_wr_ptr),
+      .busy_o         (busy_o),
+      .status_o       (sync_status),
+      .count_o        (global_count)
   );
 
   assign link_busy_o = link_busy;
@@ -424,5 +424,29 @@ module sch_top
       .m_axis_tdata_o (m_axis_tdata_o),
       .m_axis_tlast_o (m_axis_tlast_o)
   );
+
+  // a link is read by one feeder at most
+  logic [Links-1:0][Pipes-1:0] derand_claim;
+
+  always_comb begin
+    for (int l = 0; l < Links; l++) begin
+      for (int p = 0; p < Pipes; p++) begin
+        derand_claim[l][p] = feeder_derand_req[p].valid &&
+                             feeder_derand_req[p].link == SCH_LINK_W'(l);
+      end
+    end
+  end
+
+  for (genvar l = 0; l < Links; l++) begin : g_claim_check
+    assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(derand_claim[l]));
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o &&
+                   $stable(
+      m_axis_tdata_o
+  ) && $stable(
+      m_axis_tlast_o
+  ));
 
 endmodule

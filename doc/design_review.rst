@@ -1,0 +1,168 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and it was read a second time against the
+requirements. Each finding below gives the failing case, its severity, the fix
+that the design carries and the test or run that covers it. A test named here
+is in ``dv/tests`` and runs in ``make test`` unless the row says otherwise.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A link's next event is granted before the packer knows the raw word
+       count of the previous fragment, so raw words written behind the
+       records would land in the next fragment's reserved words, and a
+       credit check alone overflows a buffer that already holds records.
+     - high
+     - Separate record FIFO (header and records, reserved at grant) and raw
+       FIFO (written only within credit and free space). The arbiter sends
+       the header, the records, then the header's raw word count.
+     - ``test_top_directed::test_raw_under_backpressure``, ``test_output_unit`` (raw under backpressure)
+   * - 2
+     - A 16-bit clean-since crossing compared forever drops a rejoined link
+       out of the live mask for half of every 65,536 crossings.
+     - high
+     - A joining bit gates the comparison and clears at the first accept that
+       includes the link or 1,024 crossings after the clean-since crossing.
+     - not yet covered
+   * - 3
+     - A coefficient store in a pipeline bubble frees the a and b macro, but
+       later groups of the same bank are still read by channels further down
+       the pipeline.
+     - high
+     - Each bank in its own macros. Stores and loads only to an idle bank, or
+       to either bank while disabled and drained.
+     - ``test_top_review::test_bank_swap_in_traffic``
+   * - 4
+     - A link being fed counted as not eligible and lost its deficit, so a
+       weight of two gave the same share as a weight of one.
+     - high
+     - The deficit clears only when the link has no complete event or is not
+       active, and is kept, capped at one round, while the link is blocked.
+     - ``test_scheduler_unit`` (two-to-one and mixed weights)
+   * - 5
+     - One packer receives up to 18 buffer writes for a full-raw link event
+       in 12 cycles while the next link event follows at once.
+     - medium
+     - Record and raw FIFOs each take fewer than one write a cycle, and a
+       packer finishes one link event while it starts the next.
+     - ``test_top_directed::test_full_raw_back_to_back``, ``test_output_unit`` (full raw)
+   * - 6
+     - After reset the active bank has a zero count and would refuse every
+       store, so it could never be loaded before triggers run.
+     - high
+     - While the global enable is clear and both counts are zero, both banks
+       are idle.
+     - ``test_top_regs::test_register_map_default`` and ``_smallest``
+   * - 7
+     - A change of W while an event is queued gives links different window
+       lengths and meets weights solved for another W. A change of arrival
+       delay leaves rows that are never rewritten and are read as clean.
+     - high
+     - W and the window offset belong to each bank and change only at a swap.
+       The arrival delay is writable only while the link is disabled or
+       quarantined, and a write restarts the clean run.
+     - ``test_top_review::test_bank_swap_in_traffic``, ``test_top_regs`` (delay rules)
+   * - 8
+     - An accept that waits more than 65,536 crossings wraps to a small age
+       and escapes the window-lost check.
+     - medium
+     - Each queue entry gets a sticky expired bit when its window start
+       passes the ring's reach.
+     - ``test_top_review::test_long_stall``
+   * - 9
+     - One raw word a link event raises the 99.9th-percentile latency to about
+       710 cycles, and full raw readout to about 2,400. No single 41 Gb/s port
+       meets 640 cycles at full raw.
+     - high
+     - Raw data is charged against a per-link token bucket. The default credit
+       and the channel occupancy of the rate measurement are stated in the
+       specification. The target is unchanged.
+     - not yet covered
+   * - 10
+     - A 16-bit amplitude, correction factor and corrected amplitude give up
+       to 37 LSB of error on a 20-bit energy.
+     - medium
+     - The amplitude path is 32 bits, with wide products split into 16 x 16
+       partial products over two stages.
+     - ``test_filter_pipe::test_filter_accuracy`` (``make accuracy``)
+   * - 11
+     - A large output quantum lets newer fragments of one link pass older
+       fragments of others, and an idle cycle between packets costs as much
+       as an extra word a fragment.
+     - medium
+     - Quantum of one largest fragment, and prefetch so that ready packets
+       leave back to back.
+     - ``test_top_directed::test_packets_back_to_back``, ``test_output_unit`` (back to back)
+   * - 12
+     - Busy at six of eight slots rises about 11 times in 200,000 accepts at
+       1 MHz, where the target is no busy.
+     - medium
+     - Per-link busy at an occupancy of ten (a full derandomizer and two
+       accepts waiting) and accept-queue busy at twelve of sixteen entries.
+     - ``test_top_review::test_accepts_lost``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - After a DAQ stall of 40,000 crossings a builder compares the window's
+       last crossing modulo 2^16, sees it 25,536 crossings in the future and
+       waits another 0.64 ms with busy high before it examines the expired
+       bit.
+     - medium
+     - An expired or strobe-error entry does not wait for its rows. It gives a
+       window-lost fragment as soon as a derandomizer slot is free.
+     - ``test_top_review::test_stall_past_counter_half``
+   * - 14
+     - A link enabled with a new arrival delay is live at once, and windows
+       that reach back over rows never written under the new delay send stale
+       samples with clean flags.
+     - high
+     - Every enable is a join. The joining bit is set and the clean-since
+       crossing is the first crossing whose row is written after the enable.
+     - ``test_top_review::test_enable_with_new_delay``
+   * - 15
+     - A lost or extra strobe shifts the crossing numbering, so accepts that
+       reach back across it read the wrong crossings with clean flags.
+     - high
+     - The crossing of an irregular strobe is recorded for 512 crossings, and
+       every event whose window starts before it is window-lost and flagged
+       strobe-error.
+     - ``test_top_review::test_lost_and_extra_strobe``
+   * - 16
+     - The error score keeps rising in quarantine, so after a long outage the
+       link either rejoins and is quarantined again at once or stays out for
+       thousands of crossings after the clean count is met.
+     - medium
+     - The score saturates at the error limit and clears at the rejoin, so
+       the clean run alone decides when the link comes back.
+     - ``test_top_review::test_error_flood_rejoin``
+   * - 17
+     - The plan gave a valid phase for large negative amplitudes in one
+       section and an invalid phase in another, so the phase and the corrected
+       energy differed between readings.
+     - medium
+     - One rule: when u is not positive or is below the minimum amplitude,
+       the phase is zero and invalid, and the correction uses a zero phase.
+     - ``test_top_review::test_negative_and_small_pulses``, ``test_filter_pipe`` (corners)

@@ -1,0 +1,79 @@
+# Schelde-ROD
+
+Schelde-ROD is a calorimeter readout engine for the back-end readout ASIC of a
+hadronic calorimeter. It takes one frame per bunch crossing from each of up to
+16 front-end links, keeps the last 512 crossings of every link in a ring,
+copies a window of samples from every live link on each trigger accept,
+reconstructs amplitude, phase and quality factor of every channel by
+fixed-point optimal filtering, and sends one fragment per live link on a
+128-bit AXI4-Stream. It runs on one 320 MHz clock and is configured over APB4.
+
+```
+ link[l] frame ─► link ingress[l] ─► ring[l] 512 rows ─► event builder[l] ─► derandomizer[l] 8 events
+                     │ health, live                            ▲                        │
+ strobe, accept ─► trigger synchronizer ─► accept queue ───────┘                        ▼
+                                                             scheduler (deficit round robin)
+                                                                          │
+                     coefficient store ─► filter pipeline[p] ◄── channel feeder[p]
+                                                  │
+                                            packer[p] ─► record and raw FIFO[l] ─► output arbiter ─► AXI4-Stream
+ APB ─► registers and counters
+```
+
+## Features
+
+- 4 to 16 links, 6 to 12 channels a link, windows of 5 to 9 samples (7 by
+  default), samples of 10 to 12 bits, one or two filter pipelines, set by one
+  build parameter `CFG` of type `sch_cfg_t`.
+- A 512-crossing ring a link with arrival delay, BCID check, frame-error,
+  missing and second-frame detection, error score, stuck-link detection,
+  quarantine and clean rejoin at an event boundary.
+- A 16-entry accept queue with per-link read pointers, expiry of entries that
+  wait past the ring's reach, and detection of irregular strobes.
+- An eight-event derandomizer a link, per-link and combined busy.
+- Deficit round robin scheduling with per-link weights into two filter
+  pipelines, each reconstructing one channel a cycle.
+- Optimal filtering as the reference documents describe it: amplitude and
+  phase as weighted sums, reciprocal by table, interpolation and one
+  Newton-Raphson step, quality factor, parabolic phase correction and
+  calibration, with saturation flags.
+- Two coefficient banks, swapped at a named event ID, with stores only to an
+  idle bank.
+- Per-link record and raw FIFOs, raw readout charged against per-link token
+  buckets, and a deficit round robin output arbiter that sends whole
+  fragments back to back.
+
+The ports, fragment format, arithmetic and registers are specified in
+`doc/interface.rst`. The software register header is `sw/sch_regs.h`.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | SystemVerilog sources and the file list `sch_top.f` |
+| `dv/` | cocotb testbench, Python reference model and tests |
+| `doc/` | specification, design review, known issues |
+| `syn/` | elaboration and synthesis scripts |
+| `sw/` | register header |
+
+## Running
+
+The test command is `make ci`, which runs `make lint`, `make elab` and
+`make test`. `.ci/run` installs the Python packages into `.venv` and calls it.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 and
+cocotb 2.1.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang at the default and the smallest build |
+| `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
+| `make test` | unit and top-level cocotb tests with assertions on |
+| `make accuracy` | accuracy of the filter pipeline against the float64 model |
+
+## Measured results
+
+Results are listed with the make target that measured them.
+
+## Known issues
+
+See `doc/known_issues.rst`.
