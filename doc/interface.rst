@@ -137,7 +137,7 @@ Timing interface
 ----------------
 
 Strobes normally come every eight cycles with BCIDs that step by one modulo
-the orbit length. A strobe is irregular when it comes other than eight cycles
+the orbit length. Strobe and accept BCIDs must be below the orbit length. A strobe is irregular when it comes other than eight cycles
 after the previous strobe, or when its BCID is not the previous BCID plus one
 modulo the orbit length. The first strobe after reset is never irregular. An
 irregular strobe still advances the crossing counter, sets the sticky timing
@@ -209,7 +209,7 @@ of these holds:
 
 Each cause is shown in the link status until the link rejoins. The clean run
 counts consecutive clean crossings. It restarts at zero on an errored crossing
-and on a write of the arrival delay. A quarantined link rejoins when
+and on a write that changes the arrival delay. A quarantined link rejoins when
 force-quarantine is clear, auto-rejoin is set, and the clean run reaches the
 rejoin count (a count of zero acts as one). At the rejoin the score and the
 causes clear. Because the score saturates at the limit and clears at the
@@ -237,7 +237,8 @@ at the time its first row is read, its window start is more than 510
 crossings older than the last crossing written to the link's ring. A
 window-lost event does not wait for its rows. Its fragment is sent with all
 samples taken as zero and the window-lost flag set, and its frame-error,
-BCID-mismatch and missing flags are zero.
+BCID-mismatch and missing flags are zero. Its channels are reconstructed from
+the zero samples like any others, so each carries the sample-low flag.
 
 Busy
 ~~~~

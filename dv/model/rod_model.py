@@ -397,6 +397,8 @@ class RodModel:
         self.events = []
         self.pending = [deque() for _ in self.links]
         self.fragments_seen = 0
+        self.live_unjudged = 0
+        self.lost_unjudged = 0
 
     # called for every edge at which the block is held in reset
     def reset(self, edge: int):
@@ -462,7 +464,8 @@ class RodModel:
         if frames:
             data, error = frames[0]
             expected_byte = (self.strobe_bcid - link.delay) % self.orbit & 0xFF
-            status = int(bool(error)) | (int((data >> (config.channels * config.sample_width)) & 0xFF != expected_byte) << 1)
+            bcid_byte = (data >> (config.channels * config.sample_width)) & 0xFF
+            status = int(bool(error)) | (int(bcid_byte != expected_byte) << 1)
         else:
             data = None
             status = EV_MISSING
@@ -518,6 +521,7 @@ class RodModel:
                 self.make_live_unknown(event, link.index)
 
     def make_live_unknown(self, event: Event, link: int):
+        self.live_unjudged += 1
         was_pending = event.live[link] is True
         event.live[link] = None
         if not was_pending and event.queued is not False:
@@ -583,6 +587,7 @@ class RodModel:
             live = link.active and (not link.joining or sdiff16(event.start, link.clean_since) >= 0)
             if edge <= link.uncertain_until:
                 event.live.append(None)
+                self.live_unjudged += 1
             else:
                 event.live.append(live)
             event.delays.append(link.delay)
@@ -717,6 +722,7 @@ class RodModel:
         # window lost
         lost = bool(header.flags & EV_WINDOW_LOST)
         may_lose, must_lose = self.lost_bounds(event, header.link)
+        self.lost_unjudged += int(may_lose and not must_lose)
         if lost and not may_lose:
             self.error(f"{name}: window lost although the window was at most {RING_REACH} crossings old when it left")
             ok = False
@@ -760,7 +766,7 @@ class RodModel:
             if result.raw_request:
                 requested |= 1 << channel
         if header.raw_mask & ~requested:
-            self.error(f"{name}: raw mask 0x{header.raw_mask:03x} ships channels that requested no raw data (0x{requested:03x})")
+            self.error(f"{name}: raw mask 0x{header.raw_mask:03x} ships channels without a raw request (0x{requested:03x})")
             ok = False
         dropped = requested & ~header.raw_mask
         if dropped and not self.raw_drop_allowed:
@@ -791,7 +797,9 @@ class RodModel:
                 ok = False
 
         # raw words
-        shipped = [channel_samples[channel][: event.window] for channel in range(config.channels) if header.raw_mask >> channel & 1]
+        shipped = [
+            channel_samples[channel][: event.window] for channel in range(config.channels) if header.raw_mask >> channel & 1
+        ]
         raw_expected = pack_samples(shipped, config.sample_width)
         if header.raw_words != len(raw_expected):
             self.error(f"{name}: raw word count {header.raw_words}, the raw mask needs {len(raw_expected)}")
@@ -806,7 +814,7 @@ class RodModel:
         link.raw_shipped_bits += len(shipped) * event.window * config.sample_width
         allowance = 4 * link.raw_burst_max + link.raw_gain_quarters
         if 4 * link.raw_shipped_bits > allowance:
-            self.error(f"{name}: link shipped {link.raw_shipped_bits} raw bits, more than its credit allows ({allowance / 4:.0f})")
+            self.error(f"{name}: link shipped {link.raw_shipped_bits} raw bits, its credit allows {allowance / 4:.0f}")
             ok = False
         link.raw_channels_shipped += len(shipped)
         link.raw_channels_dropped += popcount(dropped)
@@ -857,7 +865,7 @@ class RodModel:
             self.error(f"{name}: live mask 0x{header.live:04x} names links that are not built")
         if event.mask_resolved:
             if header.live != event.live_mask():
-                self.error(f"{name}: live mask 0x{header.live:04x}, other fragments of the event gave 0x{event.live_mask():04x}")
+                self.error(f"{name}: live mask 0x{header.live:04x}, earlier fragments gave 0x{event.live_mask():04x}")
             return
         for link in range(self.config.links):
             bit = bool(header.live >> link & 1)
@@ -906,7 +914,7 @@ class RodModel:
             row = link.rows.get(crossing)
             if row is None:
                 if crossing > self.crossing - 1 - link.delay:
-                    self.error(f"link {link_index} {event.describe()}: fragment left before row of crossing {crossing} was written")
+                    self.error(f"link {link_index} {event.describe()}: fragment left before row {crossing} was written")
                 else:
                     self.error(f"link {link_index} {event.describe()}: row of crossing {crossing} is unknown to the model")
                 return None
@@ -974,7 +982,9 @@ class RodModel:
             return None
         if REG_STAGING <= address < REG_STAGING + 4 * STAGING_WORDS:
             return "rw", None, address
-        if address in (REG_CTRL, REG_ORBIT, REG_AMP_MIN, REG_BUSY_LEVEL, REG_SWAP_EVID, REG_SWAP_CTRL, REG_COEF_CMD) or address in REG_BANK_WINDOW:
+        if address in (REG_CTRL, REG_ORBIT, REG_AMP_MIN, REG_BUSY_LEVEL, REG_SWAP_EVID, REG_SWAP_CTRL, REG_COEF_CMD):
+            return "rw", None, address
+        if address in REG_BANK_WINDOW:
             return "rw", None, address
         if address == REG_STICKY:
             return "w1c", None, address

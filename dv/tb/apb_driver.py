@@ -66,7 +66,8 @@ class ApbDriver:
                 transfer = self.queue.popleft()
                 self.current = transfer
                 self.state = self.SETUP
-                self.signals = (1, 0, int(transfer.write), transfer.address, transfer.data, transfer.strobe if transfer.write else 0)
+                strobe = transfer.strobe if transfer.write else 0
+                self.signals = (1, 0, int(transfer.write), transfer.address, transfer.data, strobe)
             else:
                 psel, _, write, address, data, strobe = self.signals
                 self.signals = (0, 0, write, address, data, strobe)

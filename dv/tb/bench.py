@@ -203,7 +203,7 @@ class Bench:
     async def write(self, address: int, data: int, strobe: int = 0xF, expect_error: bool | None = False) -> bool:
         error = await self.apb.write(address, data, strobe)
         if expect_error is not None and error != expect_error:
-            self.error(f"write 0x{data:08x} to 0x{address:03x} answered PSLVERR={int(error)}, the test expected {int(expect_error)}")
+            self.error(f"write 0x{data:08x} to 0x{address:03x} answered PSLVERR={int(error)}, the test expects {int(expect_error)}")
         return error
 
     async def read(self, address: int) -> int:
@@ -437,7 +437,8 @@ class Bench:
         values, mask = expectation
         if not any((transfer.read_data ^ value) & mask == 0 for value in values):
             choices = ", ".join(f"0x{value & mask:08x}" for value in sorted(values))
-            self.error(f"read of 0x{transfer.address:03x} gave 0x{transfer.read_data:08x}, expected {choices} under mask 0x{mask:08x}")
+            address = transfer.address
+            self.error(f"read of 0x{address:03x} gave 0x{transfer.read_data:08x}, expected {choices} under mask 0x{mask:08x}")
 
     def apply_write(self, transfer):
         model = self.model
@@ -512,9 +513,16 @@ class Bench:
             problems.append(f"fragment never arrived: {missing}")
         if model.fragments_seen < minimum_fragments:
             problems.append(f"only {model.fragments_seen} fragments arrived, the test needs at least {minimum_fragments}")
+        shipped = sum(link.raw_channels_shipped for link in model.links)
+        dropped = sum(link.raw_channels_dropped for link in model.links)
+        lost = sum(link.lost_windows for link in model.links)
         self.dut._log.info(
             f"{model.fragments_seen} fragments checked, {len(self.timing.issued)} accepts, "
             f"{len(self.timing.vetoed)} vetoed by busy, {self.busy_checks} busy checks, {len(problems)} problems"
+        )
+        self.dut._log.info(
+            f"raw channels {shipped} shipped and {dropped} dropped, {lost} windows lost, left open to the design: "
+            f"{model.live_unjudged} live bits, {model.lost_unjudged} window-lost flags"
         )
         if problems:
             shown = "\n".join(problems[:40])

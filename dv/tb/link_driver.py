@@ -19,6 +19,7 @@ class LinkFaults:
     double: float = 0.0
     dead: list = field(default_factory=list)
     erroring: list = field(default_factory=list)
+    slipping: list = field(default_factory=list)
 
     def in_spans(self, spans, crossing: int) -> bool:
         return any(first <= crossing < last for first, last in spans)
@@ -37,7 +38,7 @@ def physics_amplitudes(rng: np.random.Generator, count: int, full_scale: int) ->
 
 class LinkDriver:
 
-    def __init__(self, config, rng: np.random.Generator, crossings: int, bcid_of, delays: list[int], shape: PulseShape | None = None):
+    def __init__(self, config, rng: np.random.Generator, crossings: int, bcid_of, delays: list[int], shape=None):
         self.config = config
         self.rng = rng
         self.crossings = crossings
@@ -130,7 +131,8 @@ class LinkDriver:
                 continue
             data = self.frame(link, target)
             error = int(faults.in_spans(faults.erroring, target) or rng.random() < faults.frame_error)
-            if rng.random() < faults.bcid_slip:
+            slip = rng.random() < faults.bcid_slip
+            if slip or faults.in_spans(faults.slipping, target):
                 data ^= 1 << (self.config.channels * self.config.sample_width)
             first = int(rng.integers(interval))
             self.planned.setdefault(cycle + first, []).append((link, data, error))

@@ -45,7 +45,7 @@ class TimingDriver:
         self.vetoed = []
 
     # planning
-    def request(self, crossing: int, target: int | None = None, offset: int | None = None, evid: int | None = None, force: bool = False):
+    def request(self, crossing: int, target=None, offset=None, evid=None, force: bool = False):
         if target is None:
             target = crossing - self.latency
         if offset is None:

@@ -30,7 +30,8 @@ async def reset_in_traffic(dut):
     await bench.configure()
 
     first = bench.plan_from()
-    bench.timing.requests = {crossing: request for crossing, request in bench.timing.requests.items() if crossing < first - 120}
+    requests = bench.timing.requests
+    bench.timing.requests = {crossing: request for crossing, request in requests.items() if crossing < first - 120}
     bench.timing.plan_poisson(1.0, first, first + 600)
     bench.plan_pulses()
     await bench.run_until_crossing(first + 600)
