@@ -576,6 +576,11 @@ Counters
 
 Counters are 32 bits wide and wrap. Writing 1 to ``CTRL`` bit 1 clears every
 counter in that cycle, and an increment in the same cycle is lost.
+``BUSY_XINGS`` increments at every strobe at which the link's busy is high.
+A fragment counts in ``EVENTS`` when it is completed in the output buffer,
+before it is sent. A counter or sticky bit changes within four cycles of the
+port event that causes it, and a read returns the value of the first access
+cycle.
 
 Errors
 ------

@@ -465,7 +465,14 @@ module sch_regs
 
   assign gctrl_o = gctrl_q;
 
-  assign swap_arm_o = write_ok && (addr == AddrSwapCtrl) && pwdata_i[0];
+  // The arm leaves in the completing cycle, so an accept in that cycle still sees the old state.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_arm_o <= 1'b0;
+    end else begin
+      swap_arm_o <= write_ok && (addr == AddrSwapCtrl) && pwdata_i[0];
+    end
+  end
 
   // per-link control
   for (genvar l = 0; l < Links; l++) begin : g_link_ctrl

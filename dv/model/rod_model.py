@@ -596,7 +596,8 @@ class RodModel:
                 link.status.set(edge, link.status_value())
         self.events.append(event)
 
-        if event.evid_jump:
+        # only queued accepts are compared
+        if event.evid_jump and event.queued is not False:
             self.evid_mismatch.add(edge)
             self.sticky.set(edge, self.sticky.value | 4)
         if event.queued is False:
