@@ -35,7 +35,7 @@ First review
      - high
      - A joining bit gates the comparison and clears at the first accept that
        includes the link or 1,024 crossings after the clean-since crossing.
-     - not yet covered
+     - ``test_top_health::test_rejoin_live_past_wrap``
    * - 3
      - A coefficient store in a pipeline bubble frees the a and b macro, but
        later groups of the same bank are still read by channels further down
@@ -50,7 +50,7 @@ First review
      - high
      - The deficit clears only when the link has no complete event or is not
        active, and is kept, capped at one round, while the link is blocked.
-     - ``test_scheduler_unit`` (two-to-one and mixed weights)
+     - ``test_scheduler_unit`` (two-to-one and mixed weights), ``test_top_health::test_scheduler_weights_twelve_links``; ``test_top_health::test_scheduler_weights`` fails with four links (known issue)
    * - 5
      - One packer receives up to 18 buffer writes for a full-raw link event
        in 12 cycles while the next link event follows at once.
@@ -111,7 +111,7 @@ First review
      - medium
      - Per-link busy at an occupancy of ten (a full derandomizer and two
        accepts waiting) and accept-queue busy at twelve of sixteen entries.
-     - ``test_top_review::test_accepts_lost``
+     - ``test_top_review::test_accepts_lost``, ``test_top_health::test_busy_levels``
 
 Second review
 -------------

@@ -17,12 +17,14 @@ weakness found by a test or by reading the design, with its reason.
        write use the new delay with no flag set. The registers should refuse
        the write while the link's builder has queue entries to pass. Not yet
        built.
-   * - Scheduler share of a single link
-     - A link holds at most one event in a feeder, so one link can take at
-       most one event in about 30 cycles. Weights that ask a single link for
-       more than that share cannot be met (4 links on 1 pipeline with weights
-       1:3:1:2 was 33% off in ``test_scheduler_unit``). Equal weights, which
-       the isolation target uses, are not affected.
+   * - Scheduler weights with few links (``test_top_health::test_scheduler_weights``, failing, marked expected to fail)
+     - A link holds at most one event in a feeder. With four links on one
+       pipeline, a link of weight 2 is still held by its own feeder each time
+       its round ends, its remaining deficit is capped, and it gets the share
+       of a weight-1 link (0.243 against 0.40). Twelve links on one pipeline
+       give the expected 2:1. The round should not end while a link with
+       deficit is held only by its own feeder. Equal weights, which the
+       isolation target uses, are not affected.
    * - Place and route
      - ``make pnr`` and the gate-level simulation of the synthesized netlist
        are not built yet.
