@@ -251,6 +251,18 @@ the queue busy level of entries (twelve by default), while the global enable
 is clear, and during reset. The trigger is expected to stop accepts within
 four crossings of busy, which the queue's remaining entries absorb.
 
+Scheduling
+~~~~~~~~~~
+
+Complete link events are handed to the pipelines by deficit round robin with
+the per-link weight of ``LINK_SCHED``, one link event costing C channel
+cycles. A link has at most one link event in a pipeline's feeder at a time,
+and it is not served again until that event's last channel has entered the
+pipeline, about W + C + 7 cycles after it was picked. One link can therefore
+take at most one link event in that time, and weights are honoured up to that
+share. At C = 6 and W = 5 on one pipeline the share of one link is at most
+one third.
+
 Reconstruction
 --------------
 

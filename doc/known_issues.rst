@@ -18,13 +18,16 @@ weakness found by a test or by reading the design, with its reason.
        the write while the link's builder has queue entries to pass. Not yet
        built.
    * - Scheduler weights with few links (``test_top_health::test_scheduler_weights``, failing, marked expected to fail)
-     - A link holds at most one event in a feeder. With four links on one
-       pipeline, a link of weight 2 is still held by its own feeder each time
-       its round ends, its remaining deficit is capped, and it gets the share
-       of a weight-1 link (0.243 against 0.40). Twelve links on one pipeline
-       give the expected 2:1. The round should not end while a link with
-       deficit is held only by its own feeder. Equal weights, which the
-       isolation target uses, are not affected.
+     - A link has at most one event in a feeder and is not served again until
+       about W + C + 7 cycles after it was picked, so with four links on one
+       pipeline at C = 6 and W = 5 one link can take at most a third of the
+       pipeline. The test asks 0.40 for a link of weight 2 and sees 0.243,
+       because the four links then take strict turns. Letting the round wait
+       for the held link gives 0.40 but leaves the pipeline idle a quarter of
+       the time. Meeting the share needs a link to be served again once the
+       feeder has read its rows, which changes the feeder and the packer. The
+       specification states the limit (section Scheduling). Twelve links on
+       one pipeline give the expected 2:1.
    * - Place and route
      - ``make pnr`` and the gate-level simulation of the synthesized netlist
        are not built yet.
