@@ -12,7 +12,7 @@ SMALL := LINKS=4 CHANNELS=6 MAX_WINDOW=5 SAMPLE_W=10 PIPES=1
 VERILATOR_LINT := verilator --lint-only -Wall $(WAIVERS) -F $(FILE_LIST)
 SLANG := slang -q -Werror -F $(FILE_LIST)
 
-.PHONY: ci lint elab test accuracy
+.PHONY: ci lint elab test accuracy formal
 
 ci: lint elab test
 
@@ -33,3 +33,15 @@ test:
 
 accuracy:
 	$(PYTEST) dv/tests/test_filter_pipe.py -k test_filter_accuracy -s
+
+FORMAL_PROOFS := sch_fifo sch_accept_queue sch_event_builder sch_scheduler sch_out_buffer
+
+# every proof runs its prove and cover tasks, then the harnesses run in Verilator on random inputs
+formal:
+	mkdir -p build/formal
+	cd dv/formal && for proof in $(FORMAL_PROOFS); do \
+	  TMPDIR=/tmp sby -f --prefix ../../build/formal/$$proof $${proof}_formal.sby || exit 1; \
+	done
+	verilator --binary --assert -j 2 --Mdir build/formal/sim --top-module sch_random_formal \
+	  -F dv/formal/sch_random_formal.f
+	build/formal/sim/Vsch_random_formal +verilator+seed+1 +verilator+rand+reset+2
