@@ -12,7 +12,7 @@ SMALL := LINKS=4 CHANNELS=6 MAX_WINDOW=5 SAMPLE_W=10 PIPES=1
 VERILATOR_LINT := verilator --lint-only -Wall $(WAIVERS) -F $(FILE_LIST)
 SLANG := slang -q -Werror -F $(FILE_LIST)
 
-.PHONY: ci lint elab test accuracy formal
+.PHONY: ci lint elab test accuracy formal coverage rate isolation
 
 ci: lint elab test
 
@@ -45,3 +45,18 @@ formal:
 	verilator --binary --assert -j 2 --Mdir build/formal/sim --top-module sch_random_formal \
 	  -F dv/formal/sch_random_formal.f
 	build/formal/sim/Vsch_random_formal +verilator+seed+1 +verilator+rand+reset+2
+
+COVERAGE_DIR := build/coverage
+
+# the report runs even when a test fails, and either failure fails the target
+coverage:
+	rm -rf $(COVERAGE_DIR)
+	SCH_COVERAGE=1 $(PYTEST) dv/tests -n $(JOBS); tests=$$?; \
+	$(VENV)/bin/python dv/coverage/report.py --data $(COVERAGE_DIR); report=$$?; \
+	exit $$((tests || report))
+
+rate:
+	TARGET_RUN=full $(PYTEST) dv/tests/test_top_targets.py::test_rate dv/tests/test_top_targets.py::test_full_raw -n 2 -rA
+
+isolation:
+	TARGET_RUN=full $(PYTEST) dv/tests/test_top_targets.py::test_isolation -rA

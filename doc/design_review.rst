@@ -89,7 +89,7 @@ First review
      - Raw data is charged against a per-link token bucket. The default credit
        and the channel occupancy of the rate measurement are stated in the
        specification. The target is unchanged.
-     - not yet covered
+     - ``test_top_targets::test_rate`` and ``test_full_raw`` (``make rate``); the latency target is missed (known issue)
    * - 10
      - A 16-bit amplitude, correction factor and corrected amplitude give up
        to 37 LSB of error on a 20-bit energy.
@@ -111,7 +111,7 @@ First review
      - medium
      - Per-link busy at an occupancy of ten (a full derandomizer and two
        accepts waiting) and accept-queue busy at twelve of sixteen entries.
-     - ``test_top_review::test_accepts_lost``, ``test_top_health::test_busy_levels``
+     - ``test_top_review::test_accepts_lost``, ``test_top_health::test_busy_levels``, ``test_top_targets::test_rate`` (no busy crossing in 4,996 accepts)
 
 Second review
 -------------

@@ -28,6 +28,18 @@ weakness found by a test or by reading the design, with its reason.
        feeder has read its rows, which changes the feeder and the packer. The
        specification states the limit (section Scheduling). Twelve links on
        one pipeline give the expected 2:1.
+   * - Rate target missed (``test_top_targets::test_rate``, reported as expected to fail when the latency is above the target)
+     - ``make rate`` measures 681 cycles at the 99.9th percentile against the
+       target of 640, with no busy crossing. The output moves a word every
+       cycle while the slowest accepts wait, and under per-link deficit round
+       robin fragments of later accepts pass them (61 for the five slowest).
+       An event-ordered output with the same words gives 543. Serving the
+       oldest complete event first would change the arbiter rule of the
+       specification. The short run in ``make test`` measures 691.
+   * - Phase clamp arm not reached
+     - The arm of the phase clamp for t in the last 128 LSB below 2^23 in
+       ``sch_filter_phase.sv`` is not reached by any test (``make
+       coverage``). It needs a directed case.
    * - Place and route
      - ``make pnr`` and the gate-level simulation of the synthesized netlist
        are not built yet.

@@ -13,6 +13,8 @@ TOP_FILE_LIST = ROOT / "rtl" / "sch_top.f"
 TB_TOP = ROOT / "dv" / "tb" / "sch_tb_top.sv"
 WAIVERS = ROOT / "rtl" / "lint" / "verilator.vlt"
 SIM_ROOT = ROOT / "build" / "sim"
+COVERAGE_ROOT = ROOT / "build" / "coverage"
+COVER_POINTS = ROOT / "dv" / "coverage"
 PYTHON_PATH = [ROOT / "dv" / "tests", ROOT / "dv"]
 
 BUILD_JOBS = 2
@@ -26,8 +28,21 @@ BUILD_ARGS = [
     "unique",
 ]
 
+# coverage builds count lines, branches and the cover points bound into the units
+COVERAGE = os.environ.get("SCH_COVERAGE") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
 # cocotb runs make with up to four jobs, too many on a machine shared by the team
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+
+
+class PortsOnlyVerilator(cocotb_runner.Verilator):
+    # make only the toplevel's own signals public. cocotb makes every signal public, which stops
+    # Verilator from optimizing and makes a full-size run about 1.6 times slower.
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        return commands
 
 
 def read_file_list(path: Path) -> list[Path]:
@@ -54,6 +69,8 @@ def run(
     testcase: str | None = None,
     plusargs: list[str] | None = None,
     waves: bool = False,
+    ports_only: bool = False,
+    run_name: str | None = None,
 ) -> None:
     parameters = dict(parameters or {})
     sources = read_file_list(file_list) if file_list else []
@@ -61,35 +78,55 @@ def run(
     if not sources:
         raise ValueError("no sources to build")
 
+    # the cover points import sch_pkg, so builds without it get none
+    build_args = list(BUILD_ARGS)
+    if COVERAGE:
+        build_args += COVERAGE_ARGS
+        if any(source.name == "sch_pkg.sv" for source in sources):
+            sources += sorted(COVER_POINTS.glob("*.sv"))
+
     settings = {
         "sources": [str(source) for source in sources],
         "parameters": {name: str(value) for name, value in parameters.items()},
-        "build_args": BUILD_ARGS,
+        "build_args": build_args,
         "waves": waves,
     }
+    if ports_only:
+        settings["public"] = toplevel
     build_dir = build_folder(toplevel, settings)
     build_dir.mkdir(parents=True, exist_ok=True)
 
     simulator = cocotb_runner.get_runner("verilator")
+    control_files = [cocotb_runner.VerilatorControlFile(WAIVERS)]
+    if ports_only:
+        simulator = PortsOnlyVerilator()
+        control_files.append(cocotb_runner.VerilatorControlFile(build_dir / "public.vlt"))
 
     # parallel tests of one build wait here while the first one compiles it
     with open(build_dir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        if ports_only:
+            (build_dir / "public.vlt").write_text(f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n')
         simulator.build(
-            sources=[cocotb_runner.VerilatorControlFile(WAIVERS)] + sources,
+            sources=control_files + sources,
             hdl_toplevel=toplevel,
             parameters=parameters,
-            build_args=BUILD_ARGS,
+            build_args=build_args,
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
             waves=waves,
         )
 
-    test_name = os.environ.get("PYTEST_CURRENT_TEST", test_module).split(" ")[0]
+    test_name = run_name or os.environ.get("PYTEST_CURRENT_TEST", test_module).split(" ")[0]
     run_dir = build_dir / re.sub(r"[^A-Za-z0-9_.-]+", "_", test_name)
     python_path = [str(path) for path in PYTHON_PATH]
     if os.environ.get("PYTHONPATH"):
         python_path.append(os.environ["PYTHONPATH"])
+
+    plusargs = list(plusargs or [])
+    if COVERAGE:
+        COVERAGE_ROOT.mkdir(parents=True, exist_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{COVERAGE_ROOT / build_dir.name}-{run_dir.name}.dat")
 
     results = simulator.test(
         test_module=test_module,
@@ -100,7 +137,7 @@ def run(
             "+verilator+rand+reset+2",
             f"+verilator+seed+{seed}",
         ]
-        + list(plusargs or []),
+        + plusargs,
         extra_env={"PYTHONPATH": os.pathsep.join(python_path)},
         build_dir=build_dir,
         test_dir=run_dir,

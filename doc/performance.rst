@@ -1,0 +1,226 @@
+Performance
+===========
+
+The rate and isolation targets of the requirements are measured on the
+full-size block in the top-level testbench, and the three invariants are
+checked on every run. The block is built at the default configuration (16
+links, 12 channels, maximum window 9, 10-bit samples, two pipelines, record and
+raw FIFOs of 32 words) and runs with W = 7 and a window offset of -3. Each
+figure below names the make target that measured it. The targets are those of
+the requirements and are not adjusted to the results.
+
+Targets
+-------
+
+==========  ==================================================================
+Target      Requirement
+==========  ==================================================================
+Rate        All links at a 1 MHz Poisson accept rate with no busy, and the last
+            fragment word of each accept within 640 cycles of the accept at the
+            99.9th percentile.
+Isolation   With one link erroring, all its channels over threshold and the
+            output throttled to 50%, every other link's latency stays within
+            20% of its unloaded value and output shares stay within 5% of
+            equal.
+==========  ==================================================================
+
+Measurement
+-----------
+
+Accepts come from a Poisson process with a mean of one accept every 40
+crossings (320 cycles). The timing model stops accepts four crossings after
+busy rises. Every link is enabled with an arrival delay of 0 to 3 crossings.
+Both coefficient banks hold weights solved for W = 7, and a swap is armed for
+the event ID of the middle planned accept, so that every run has events of both banks.
+
+The latency of an accept is counted from the cycle in which ``accept_i`` is
+sampled to the cycle in which the last word of the last of its fragments is
+transferred. The latency of a link's fragment ends at the last word of that
+fragment. Percentiles are taken by nearest rank, so each one is a latency that
+was seen. Busy crossings are the crossings in which ``busy_o`` was high, from
+the start of the accepts to the end of the run. The per-link ``BUSY_XINGS`` counters
+are read at the end of the run as well.
+
+Each run also gives the latency of an ideal output for comparison. It sends the
+words of every event in accept order, one word a cycle, starting at the
+accept, so it bounds what any design with one output port can reach with the
+same accepts and fragment sizes.
+
+Rate and full-raw runs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The rate run uses the default raw credit of one bit a crossing with a burst of
+2,048 bits. Each channel of each event gets a pulse of 500 to 850 counts with a
+probability of 5%, and one of 0 to 30 counts otherwise, and every threshold is
+300 counts of calibrated energy. This is the occupancy that the specification
+names in its raw credit section. The measured occupancy is a little higher,
+because pulses of nearby accepts fall into the window. TREADY is always high.
+
+The full-raw run sets every threshold to its lowest value, so that every
+channel requests raw data, and raises every link's credit to 255 quarter bits a
+crossing with a burst of 65,535 bits, so that raw data is never held back by
+credit. It is measured for loss and its latency is reported. It is not
+expected to meet 640 cycles, because full raw readout puts about 70% load on
+the output.
+
+Isolation runs
+~~~~~~~~~~~~~~
+
+The isolation run holds TREADY high in each cycle with a probability of 0.5.
+Link 5 has frame errors, BCID slips and missing frames, each on 1% of its
+crossings. That keeps its error score well below the default limit, so it
+stays live and sends every fragment. Every one of its channels requests raw
+data at the default credit, and the other links run at the occupancy of the
+rate run. The same seed is then run with link 5 behaving like the others. The
+two runs have the same accepts, the same samples on every other link and the
+same TREADY pattern.
+
+For every link other than link 5, the mean and the 99th percentile of its
+fragment latency must each be within 20% of the same figure in the baseline
+run. Shares are counted from the first accept to the last. The fragment share
+covers all 16 links. The word share covers the 15 links that behave alike,
+because their own raw words would otherwise set them apart from link 5. Link
+5's raw words are not counted in either.
+
+Invariants
+----------
+
+Every fragment of every run is compared bit-exact with the reference model,
+which predicts it from the configuration, the frames and the accepts. The
+model takes fragments of each link in event order and reports a fragment that
+is missing, duplicated, out of order or unexpected. Each test also checks that
+every link sent exactly one fragment for every accept. A corrupted record,
+header or raw word of any link fails the comparison, which covers the rule that
+no link's state changes another link's data. Each fragment's bank bit is
+compared with the bank of its event, and its records with the weights of that
+bank, so an event that used weights from two banks would fail.
+
+Results
+-------
+
+Each target is measured with one seed at the default build, and each of the
+two make targets takes about a quarter of an hour. Other builds and seeds are
+not measured.
+
+Rate
+~~~~
+
+``make rate`` runs the rate test and the full-raw test, each with 5,000
+planned accepts. The latencies below are in cycles from the accept to the last
+word of its last fragment.
+
+========================================  =======  =====  =====  =====  ======  =====
+Run                                       Accepts  Mean   50th   99th   99.9th  Max
+========================================  =======  =====  =====  =====  ======  =====
+Rate, 5% occupancy                        4,996    234    200    519    681     775
+Ideal output, same accepts and words      4,996    155    123    382    543     633
+Full raw                                  5,044    575    497    1,490  1,830   2,063
+Ideal output, same accepts and words      5,044    466    385    1,367  1,711   1,981
+========================================  =======  =====  =====  =====  ======  =====
+
+=================================================  ===============  ===============
+Figure                                             Rate             Full raw
+=================================================  ===============  ===============
+Crossings with ``busy_o`` high                     0                0
+``BUSY_XINGS`` summed over the links               0                0
+Accepts held back by busy                          0                0
+Fragments                                          79,936           80,704
+Events of bank 0 and bank 1                        2,498 and 2,498  2,522 and 2,522
+Channels that requested raw data                   5.26%            100%
+Raw channels shipped                               45,743           968,448
+Raw channels dropped                               4,718            0
+Slowest accepts (at or above the 99.9th)           5                6
+Cycles without a transfer while they waited        0                0
+Fragments of later accepts sent while they waited  61               35
+=================================================  ===============  ===============
+
+The rate target is missed. The run has no busy, which meets the first half of
+the target, but the 99.9th percentile is 681 cycles against 640. The output
+sent a word in every cycle while each of the five slowest accepts waited, so
+the tail is set by the load on the output. In that time 61 fragments of later
+accepts left before the last fragment of a slower one, because the arbiter
+serves links rather than events. The ideal output reaches 543 cycles with the
+same accepts and words.
+
+At the default credit a link earns 40 bits between two accepts on average,
+while the raw requests average 44 bits a link event, so 9% of the raw
+requests were dropped and flagged. The full-raw run lost no fragment and no
+raw data and raised no busy. Its latency is reported only.
+
+Isolation
+~~~~~~~~~
+
+``make isolation`` runs the baseline and the loaded run, each with 5,000
+planned accepts. Both runs issued 5,028 accepts. In each, busy held back the
+same three accepts (in crossings 150,271, 150,412 and 150,421), so the two
+runs carry the same events. Busy comes from the throttled output, which is
+loaded to about 75% of its capacity, and is not part of the isolation target.
+
+=========================================  ==============  =======================
+Figure                                     Baseline        Link 5 erroring and hot
+=========================================  ==============  =======================
+Crossings with ``busy_o`` high             190             120
+``BUSY_XINGS`` summed over the links       397             314
+Mean latency of an accept                  822             819
+99.9th percentile latency of an accept     3,203           3,127
+Link 5 frame errors                        0               2,023
+Link 5 BCID slips                          0               2,049
+Link 5 missing frames                      0               1,903
+Link 5 raw channels shipped                2,859           2,884
+Link 5 raw channels dropped                357             57,452
+Links quarantined                          none            none
+=========================================  ==============  =======================
+
+Fragment latency of each link, in cycles, with the ratio of the loaded run to
+the baseline. Link 5 is the erroring link and is not judged.
+
+====  ======  ========  =====  =====  ========  =====
+Link  Mean    Baseline  Ratio  99th   Baseline  Ratio
+====  ======  ========  =====  =====  ========  =====
+0     588.1   582.0     1.010  2,280  2,269     1.005
+1     553.0   558.5     0.990  2,147  2,030     1.058
+2     577.7   569.7     1.014  2,174  2,091     1.040
+3     603.7   596.0     1.013  2,253  2,179     1.034
+4     575.1   568.9     1.011  2,251  2,176     1.034
+5     510.3   541.3     0.943  1,966  2,120     0.927
+6     569.2   561.0     1.015  2,106  2,115     0.996
+7     589.9   588.6     1.002  2,195  2,223     0.987
+8     563.6   582.2     0.968  2,141  2,342     0.914
+9     576.2   580.8     0.992  2,131  2,225     0.958
+10    569.4   570.4     0.998  2,117  2,111     1.003
+11    584.9   595.9     0.982  2,249  2,202     1.021
+12    593.6   573.4     1.035  2,162  2,157     1.002
+13    582.2   575.7     1.011  2,280  2,255     1.011
+14    568.2   584.7     0.972  2,120  2,194     0.966
+15    581.4   579.6     1.003  2,210  2,207     1.001
+====  ======  ========  =====  =====  ========  =====
+
+The isolation target is met. Every other link's mean latency is within 3.5%
+of its baseline and its 99th percentile within 8.6%. Every link sent 5,027
+fragments between the first and the last accept, which is a departure of 0%
+from an equal share. The 15 links that behave alike sent 37,909 to 37,992
+words each, within 0.15% of equal, and link 5 sent 35,189 header and record
+words.
+
+Short runs in make test
+-----------------------
+
+``make test`` runs the same three tests with fewer accepts and checks the same
+targets and invariants. With 1,000 accepts the 99.9th percentile of the rate
+run rests on the two slowest accepts, and with 500 accepts the 99th percentile
+of a link's latency in the isolation run rests on its five slowest fragments,
+so these runs give a lower confidence than the full ones.
+
+==================  =======  ======  =================  ===========  =======
+Run                 Accepts  99.9th  Held back by busy  Raw dropped  Outcome
+==================  =======  ======  =================  ===========  =======
+Rate                1,009    691     0                  808          missed
+Full raw            516      1,530   0                  0            no loss
+Isolation baseline  488      2,195   0                  193
+Isolation, link 5   488      2,233   0                  5,723        met
+==================  =======  ======  =================  ===========  =======
+
+In the short isolation runs the largest change of another link's latency is
+14.4% (the 99th percentile of link 10), and the largest departure from an
+equal share is 0.85% in words. The rate test fails in ``make test`` as it does
+in ``make rate``.
