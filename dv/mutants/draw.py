@@ -3,7 +3,7 @@ import argparse
 import re
 import subprocess
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -17,8 +17,9 @@ CONTROL_TOTAL = 15
 OUTPUT_TEST = "dv/tests/test_output_unit.py::test_output_unit[max]"
 LINK_TEST = "dv/tests/test_link_unit.py::test_link_ingress"
 SYNC_TEST = "dv/tests/test_link_unit.py::test_trigger_sync"
-FILTER_TEST = "dv/tests/test_filter_pipe.py::test_filter_pipe"
-TOP_TEST = "dv/tests/test_top_model.py"
+FILTER_TEST = "dv/tests/test_filter_pipe.py::test_filter_pipe[10-9]"
+REGS_TEST = "dv/tests/test_top_registers.py::test_register_map"
+TOP_TEST = "dv/tests/test_top_builds.py::test_random_traffic[smallest]"
 
 # unit, its own test
 UNITS = {
@@ -40,7 +41,7 @@ UNITS = {
     "sch_filter_quality": FILTER_TEST,
     "sch_recip": FILTER_TEST,
     "sch_recip_table": FILTER_TEST,
-    "sch_regs": TOP_TEST,
+    "sch_regs": REGS_TEST,
     "sch_coef_store": TOP_TEST,
     "sch_top": TOP_TEST,
 }
@@ -109,7 +110,7 @@ class Mutant:
     kind: str
     test: str
     result: str = "not run"
-    extra: dict = field(default_factory=dict)
+    operator: str = ""
 
 
 def tokenize(code):
@@ -375,6 +376,7 @@ class Candidate:
     file: str
     line: int
     text: str
+    code: str
     kind: str
     sites: dict
 
@@ -495,22 +497,15 @@ def scan(unit):
                 statement_kind = "control"
             else:
                 statement_kind = "data"
-        skip = SKIPPED_START.match(code) or GENERATE_IF.match(code) or RESET_CONDITION.match(re.sub(r"^(end\s+)?else\s+", "", code))
+        plain = re.sub(r"^(end\s+)?else\s+", "", code)
+        skip = SKIPPED_START.match(code) or GENERATE_IF.match(code) or RESET_CONDITION.match(plain)
         continuation = not ends and not code.endswith(":")
         if skip:
             continue
 
         found = sites(code, tokens, first)
         if any(found.values()):
-            indent = raw[: len(raw) - len(raw.lstrip())]
-            candidates.append(
-                Candidate(unit, f"rtl/{unit}.sv", number, raw.strip(), statement_kind, {
-                    name: [(start, end, replacement) for start, end, replacement in entries]
-                    for name, entries in found.items()
-                })
-            )
-            candidates[-1].indent = indent
-            candidates[-1].code = code
+            candidates.append(Candidate(unit, f"rtl/{unit}.sv", number, raw.strip(), code, statement_kind, found))
     return candidates, logic_lines
 
 
@@ -733,12 +728,12 @@ def main():
                 new=new,
                 kind=candidate.kind,
                 test=UNITS[candidate.unit],
+                operator=operator,
             )
         )
-        new_rows[-1].extra["operator"] = operator
 
     for mutant in new_rows:
-        print(f"{mutant.ident} {mutant.unit:18} {mutant.line:4} {mutant.kind:7} {mutant.extra['operator']:10} "
+        print(f"{mutant.ident} {mutant.unit:18} {mutant.line:4} {mutant.kind:7} {mutant.operator:10} "
               f"{mutant.old}  ->  {mutant.new}")
     if not args.dry_run:
         write_table(existing + new_rows)

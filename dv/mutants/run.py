@@ -39,6 +39,22 @@ def prepare(folder, mutant=None):
     return True
 
 
+def execute(command, folder, log_name, environment, timeout):
+    """Run command in folder, killing its whole process group at the time-out."""
+    started = time.monotonic()
+    with open(folder / log_name, "w") as log:
+        process = subprocess.Popen(
+            command, cwd=folder, stdout=log, stderr=subprocess.STDOUT, env=environment, start_new_session=True
+        )
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    return code, time.monotonic() - started
+
+
 def built(folder):
     """False when a simulator build under folder has no executable."""
     builds = [path for path in (folder / "build" / "sim").glob("*-*") if path.is_dir()]
@@ -52,50 +68,69 @@ def built(folder):
 def run_test(folder, test, timeout):
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", test]
     environment = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
-    started = time.monotonic()
-    with open(folder / "pytest.log", "w") as log:
-        process = subprocess.Popen(
-            command, cwd=folder, stdout=log, stderr=subprocess.STDOUT, env=environment, start_new_session=True
-        )
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
-    return code, time.monotonic() - started
-
-
-def outcome(folder, code):
+    # plain builds, without coverage counters
+    environment.pop("SCH_COVERAGE", None)
+    code, seconds = execute(command, folder, "pytest.log", environment, timeout)
     if code is None:
-        return "timeout"
+        return "timeout", seconds
     if code == 0:
-        return "survived"
+        return "survived", seconds
     if not built(folder):
-        return "no-build"
+        return "no-build", seconds
+    if code != 1:
+        return "error", seconds
     text = (folder / "pytest.log").read_text(errors="replace")
-    if "Assertion failed" in text:
-        return "killed (assertion)"
-    if code == 1:
-        return "killed"
-    return "error"
+    return ("killed (assertion)" if "Assertion failed" in text else "killed"), seconds
 
 
 def run_baseline(test, timeout):
-    folder = WORK / "baseline" / test.replace("/", "_").replace(":", "_").replace("[", "_").strip("]")
+    name = test.replace("/", "_").replace(":", "_").replace("[", "_").replace("]", "")
+    folder = WORK / "baseline" / name
     prepare(folder)
-    code, seconds = run_test(folder, test, timeout)
-    return {"test": test, "result": "passed" if code == 0 else outcome(folder, code), "seconds": seconds}
+    result, seconds = run_test(folder, test, timeout)
+    return {"test": test, "result": "passed" if result == "survived" else result, "seconds": seconds}
 
 
 def run_mutant(mutant, timeout):
     folder = WORK / mutant.ident
     if not prepare(folder, mutant):
         return {"id": mutant.ident, "result": "line gone", "seconds": 0.0}
-    code, seconds = run_test(folder, mutant.test, timeout)
-    result = outcome(folder, code)
+    result, seconds = run_test(folder, mutant.test, timeout)
     if result.startswith("killed"):
         shutil.rmtree(folder / "build", ignore_errors=True)
+    return {"id": mutant.ident, "result": result, "seconds": seconds}
+
+
+def run_equivalence(mutant, timeout):
+    """Prove the mutated unit equivalent to the design's with eqy."""
+    folder = WORK / mutant.ident
+    if not prepare(folder, mutant):
+        return {"id": mutant.ident, "result": "line gone", "seconds": 0.0}
+    # the RAM wrappers are alike on both sides, so they are boxed and compared at their ports
+    boxes = "--blackboxed-module sch_ram_1p --blackboxed-module sch_ram_1r1w"
+    config = []
+    for side, file_list in (("gold", ROOT / "rtl" / "sch_top.f"), ("gate", folder / "rtl" / "sch_top.f")):
+        config += [
+            f"[{side}]",
+            f"read_slang --ignore-assertions -F {file_list} --top {mutant.unit} {boxes}",
+            f"prep -top {mutant.unit}",
+            "",
+        ]
+    config += ["[strategy sat]", "use sat", "depth 5", ""]
+    (folder / "equivalence.eqy").write_text("\n".join(config))
+
+    # abc inside yosys hangs on a long TMPDIR
+    environment = dict(os.environ, TMPDIR="/tmp")
+    code, seconds = execute(["eqy", "-f", "equivalence.eqy"], folder, "eqy.log", environment, timeout)
+    text = (folder / "eqy.log").read_text(errors="replace")
+    if code is None:
+        result = "timeout"
+    elif code == 0 and "DONE (PASS" in text:
+        result = "equivalent"
+    elif "DONE (FAIL" in text:
+        result = "not equivalent"
+    else:
+        result = "error"
     return {"id": mutant.ident, "result": result, "seconds": seconds}
 
 
@@ -114,14 +149,16 @@ def main():
     if missing:
         parser.error(f"no such mutant: {', '.join(sorted(missing))}")
 
-    # equivalent rows stand on their proof, not on a run
+    # rows shown equivalent are proved again instead of simulated
+    to_prove = [mutant for mutant in chosen if mutant.result == "equivalent"]
     to_run = [mutant for mutant in chosen if mutant.result != "equivalent"]
     tests = [] if args.no_baseline else sorted({mutant.test for mutant in to_run})
     WORK.mkdir(parents=True, exist_ok=True)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baselines = [pool.submit(run_baseline, test, args.timeout) for test in tests]
-        runs = [pool.submit(run_mutant, mutant, args.timeout) for mutant in to_run]
+        runs = [pool.submit(run_equivalence, mutant, args.timeout) for mutant in to_prove]
+        runs += [pool.submit(run_mutant, mutant, args.timeout) for mutant in to_run]
         baseline_results = [future.result() for future in baselines]
         results = {result["id"]: result for result in (future.result() for future in runs)}
 
@@ -132,15 +169,18 @@ def main():
             failures.append(f"baseline of {baseline['test']} {baseline['result']}")
 
     for mutant in chosen:
-        result = results.get(mutant.ident, {"result": mutant.result, "seconds": 0.0})
-        print(f"{mutant.ident:8}  {result['result']:20} {result['seconds']:6.0f} s  {mutant.unit}:{mutant.line}")
-        if result["result"].startswith("killed"):
-            continue
-        if result["result"] == "survived" and mutant.result in ACCEPTED_SURVIVORS:
-            continue
-        if result["result"] == "equivalent":
-            continue
-        failures.append(f"{mutant.ident} {result['result']}")
+        result = results[mutant.ident]["result"]
+        seconds = results[mutant.ident]["seconds"]
+        print(f"{mutant.ident:8}  {result:20} {seconds:6.0f} s  {mutant.unit}:{mutant.line}")
+        accepted = result.startswith("killed") or result == "equivalent"
+        if result == "survived" and mutant.result == "waived":
+            accepted = True
+        if not accepted:
+            failures.append(f"{mutant.ident} {result}")
+
+    waived = [mutant.ident for mutant in mutants if mutant.result == "waived"]
+    if len(waived) > 2:
+        failures.append(f"{len(waived)} rows waived: {', '.join(waived)}")
 
     (WORK / "results.json").write_text(
         json.dumps({"baselines": baseline_results, "mutants": list(results.values())}, indent=2) + "\n"
