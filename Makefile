@@ -2,7 +2,7 @@ SHELL := /bin/bash
 
 VENV ?= .venv
 PYTEST ?= $(VENV)/bin/pytest
-JOBS ?= 4
+JOBS ?= $(shell n=$$(nproc); echo $$(( n > 6 ? 6 : n )))
 
 FILE_LIST := rtl/sch_top.f
 TB_TOP := dv/tb/sch_tb_top.sv
@@ -12,9 +12,9 @@ SMALL := LINKS=4 CHANNELS=6 MAX_WINDOW=5 SAMPLE_W=10 PIPES=1
 VERILATOR_LINT := verilator --lint-only -Wall $(WAIVERS) -F $(FILE_LIST)
 SLANG := slang -q -Werror -F $(FILE_LIST)
 
-.PHONY: ci lint elab test accuracy formal coverage rate isolation
+.PHONY: ci lint elab test accuracy formal coverage rate isolation mutants
 
-ci: lint elab test
+ci: lint elab test formal mutants coverage
 
 lint:
 	$(VERILATOR_LINT) --top-module sch_top
@@ -60,3 +60,6 @@ rate:
 
 isolation:
 	TARGET_RUN=full $(PYTEST) dv/tests/test_top_targets.py::test_isolation -rA
+
+mutants:
+	$(VENV)/bin/python dv/mutants/run.py --jobs $(JOBS)

@@ -3,6 +3,7 @@ from collections import deque
 from dataclasses import dataclass
 
 import cocotb
+from cocotb.handle import Immediate
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge
@@ -480,7 +481,10 @@ class Env:
 
 
 async def start(dut, seed):
-    cocotb.start_soon(Clock(dut.clk_i, 4, unit="ns").start())
+    # written before the first evaluation, which could otherwise see a random rising clock edge
+    dut.clk_i.value = Immediate(0)
+    dut.rst_ni.value = Immediate(0)
+    cocotb.start_soon(Clock(dut.clk_i, 4, unit="ns").start(start_high=False))
     env = Env(dut, random.Random(seed))
     env.drive_idle()
     dut.raw_rate_i.value = 0

@@ -58,8 +58,8 @@ The ports, fragment format, arithmetic and registers are specified in
 
 ## Running
 
-The test command is `make ci`, which runs `make lint`, `make elab` and
-`make test`. `.ci/run` installs the Python packages into `.venv` and calls it.
+The test command is `make ci`, which runs `make lint`, `make elab`,
+`make test`, `make formal`, `make mutants` and `make coverage`. `.ci/run` installs the Python packages into `.venv` and calls it.
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 and
 cocotb 2.1.
 
@@ -69,10 +69,32 @@ cocotb 2.1.
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level cocotb tests with assertions on |
 | `make accuracy` | accuracy of the filter pipeline against the float64 model |
+| `make rate` | latency at a 1 MHz Poisson accept rate, 5,000 accepts, and full raw readout |
+| `make isolation` | latency and output shares with one bad, hot link and the output at 50% |
+| `make coverage` | the test suite with line, branch and cover-point coverage |
+| `make formal` | SymbiYosys proofs of ordering, ownership and progress |
+| `make mutants` | the mutant table run against the tests that must catch each mutant |
 
 ## Measured results
 
-Results are listed with the make target that measured them.
+Each figure names the make target that measured it. The targets are those of
+the requirements.
+
+| Quantity | Requirement | Measured | Make target |
+|---|---|---|---|
+| Energy error against float64, 10 to 12-bit samples, W 5 to 9 | 1 LSB | 0.513 LSB | `make accuracy` |
+| Phase error against float64, -25 to +25 ns | 0.1 ns | 0.0020 ns | `make accuracy` |
+| Latency at 1 MHz, 99.9th percentile, 5% occupancy | 640 cycles | 681 cycles (missed) | `make rate` |
+| Busy crossings at 1 MHz | 0 | 0 | `make rate` |
+| Full raw readout at 1 MHz | no loss | no loss, 99.9th percentile 1,830 cycles | `make rate` |
+| Other links' latency with one bad link, output at 50% | within 20% | within 8.6% | `make isolation` |
+| Output shares with one bad link | within 5% of equal | within 0.15% | `make isolation` |
+| Line and branch coverage of the RTL | 90% | 99.9% and 99.8% | `make coverage` |
+| Formal proofs (FIFO, accept queue, builder, scheduler, output buffer) | proved | 5 of 5 unbounded | `make formal` |
+
+The filter pipeline has a latency of 29 cycles and 69 multipliers at a
+maximum window of 9. Details are in `doc/accuracy.rst`, `doc/performance.rst`
+and `doc/coverage.rst`.
 
 ## Known issues
 
