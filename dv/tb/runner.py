@@ -18,10 +18,13 @@ COVER_POINTS = ROOT / "dv" / "coverage"
 PYTHON_PATH = [ROOT / "dv" / "tests", ROOT / "dv"]
 
 BUILD_JOBS = 2
+
+# Verilator 5.052 has crashed now and then with an internal fault while verilating on several
+# threads, so verilation runs on one thread and the C++ compile keeps its jobs.
 BUILD_ARGS = [
     "--assert",
     "-j",
-    str(BUILD_JOBS),
+    "1",
     "--x-assign",
     "unique",
     "--x-initial",
@@ -107,7 +110,7 @@ def run(
         fcntl.flock(lock, fcntl.LOCK_EX)
         if ports_only:
             (build_dir / "public.vlt").write_text(f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n')
-        simulator.build(
+        build = dict(
             sources=control_files + sources,
             hdl_toplevel=toplevel,
             parameters=parameters,
@@ -116,6 +119,14 @@ def run(
             timescale=("1ns", "1ps"),
             waves=waves,
         )
+        # a crash of the tool itself is tried once more, and a second crash fails the test
+        try:
+            simulator.build(**build)
+        except RuntimeError as error:
+            if "return code: 139" not in str(error):
+                raise
+            print(f"verilator crashed while building {build_dir.name}, building once more")
+            simulator.build(**build, always=True)
 
     test_name = run_name or os.environ.get("PYTEST_CURRENT_TEST", test_module).split(" ")[0]
     run_dir = build_dir / re.sub(r"[^A-Za-z0-9_.-]+", "_", test_name)
