@@ -1,6 +1,7 @@
 import random
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import Timer
 
@@ -15,6 +16,7 @@ from model.rod_model import (
 )
 from tb.bench import Bench, Scenario
 from tb.runner import TB_TOP, run
+from test_filter_pipe import Case, FilterBench, exact_u, filter_sources, plain_coef, run_cases
 from test_output_unit import CONFIGS, SOURCES, Env, fill_credit, make_event
 
 SMALLEST = BuildConfig(links=4, channels=6, max_window=5, sample_width=10, pipelines=1)
@@ -115,4 +117,62 @@ def test_sticky_kept_by_other_writes():
         extra_sources=[TB_TOP],
         seed=61,
         testcase="sticky_kept_by_other_writes",
+    )
+
+
+def reciprocal_cases(rng: np.random.Generator, count: int, sample_width: int, window: int) -> list[Case]:
+    full_scale = (1 << sample_width) - 1
+    phase_terms = window - 3
+    cases = []
+    for index in range(count):
+        # u in reciprocal segment 30 or 31, at any mantissa
+        segment = 30 + index % 2
+        exponent = int(rng.integers(23, 25))
+        mantissa = (1 << 23) | (segment << 17) | int(rng.integers(0, 1 << 17))
+        u = mantissa << (exponent - 23)
+        a, samples = exact_u(u, full_scale)
+        samples[0] = int(rng.integers(1, 200))
+
+        # v of 3 to 7 times u, so that one LSB of r1 moves t by about one LSB
+        ratio = float(rng.uniform(3.0, 7.0)) * float(rng.choice([-1.0, 1.0]))
+        phase_samples = [int(value) for value in rng.integers(full_scale - 63, full_scale, phase_terms)]
+        weights = [round(ratio * u / phase_terms / sample) for sample in phase_samples]
+        b = [0, 0, 0] + [int(np.clip(weight, -32768, 32767)) for weight in weights]
+        v = sum(weight * sample for weight, sample in zip(b[3:], phase_samples))
+
+        # a strong quadratic correction and a calib that puts E near full scale without clamping it
+        k1 = int(rng.integers(-32768, 32768))
+        k2 = int(rng.integers(8192, 32768))
+        t = (v << 20) // u
+        factor = (1 << 30) + ((k1 * t) >> 6) + ((k2 * ((t * t) >> 16)) >> 10)
+        target = float(rng.uniform(0.6, 0.97)) * (1 << 19)
+        calib = int(np.clip(target * (1 << 52) / (u * factor), 1, 65535))
+
+        coef = plain_coef(a=a, b=b, k1=k1, k2=k2, calib=calib, threshold=int(rng.integers(-2000, 2000)))
+        cases.append(Case(coef, samples + phase_samples, window))
+    return cases
+
+
+@cocotb.test()
+async def filter_reciprocal_segments(dut):
+    """Channels whose u falls in reciprocal segments 30 and 31, with a large phase."""
+    rng = np.random.default_rng(31)
+    bench = FilterBench(dut, random.Random(31))
+    await bench.start()
+
+    # send many channels, because a one-LSB error in r1 moves E by 0.2 LSB at most
+    cases = reciprocal_cases(rng, 1536, bench.sample_width, bench.max_window)
+    latency = await run_cases(bench, cases, rng)
+    dut._log.info("%d channels, latency %d cycles", len(cases), latency)
+
+
+def test_filter_reciprocal_segments():
+    run(
+        "test_mutant_cases",
+        "sch_filter_tb",
+        parameters={"SAMPLE_W": 10, "MAX_WINDOW": 9},
+        file_list=None,
+        extra_sources=filter_sources(),
+        seed=31,
+        testcase="filter_reciprocal_segments",
     )
