@@ -12,7 +12,7 @@ module sch_ram_1p #(
 );
 
 `ifdef SCH_ASAP7_MACROS
-  // Arrays over this size go to macros, the flow's SYNTH_MEMORY_MAX_BITS.
+  // arrays over the flow's SYNTH_MEMORY_MAX_BITS go to macros
   localparam int unsigned FlopMaxBits = 4096;
   localparam bit UseMacros = DEPTH * WIDTH > FlopMaxBits;
 `else
@@ -110,8 +110,8 @@ module sch_ram_1p #(
       end
     end
 
-    // The macro output is undefined after a write or an idle cycle, while the behavioral model holds
-    // the last read, so the last read is kept in flops.
+    // Keep the last read in flops, because the macro output is undefined after a write or an idle
+    // cycle, where the behavioral model holds it.
     always_ff @(posedge clk_i) begin
       hold_q <= rdata_o;
     end

@@ -13,7 +13,7 @@ module sch_ram_1r1w #(
 );
 
 `ifdef SCH_ASAP7_MACROS
-  // Arrays over this size go to macros, the flow's SYNTH_MEMORY_MAX_BITS.
+  // arrays over the flow's SYNTH_MEMORY_MAX_BITS go to macros
   localparam int unsigned FlopMaxBits = 4096;
   localparam bit UseMacros = DEPTH * WIDTH > FlopMaxBits;
 `else
@@ -22,6 +22,7 @@ module sch_ram_1r1w #(
 
   if (UseMacros) begin : g_macro
 `ifdef SCH_ASAP7_MACROS
+    // 64 by 64 macros up to 64 words, 128 by 64 above
     localparam bit Shallow = DEPTH <= 64;
     localparam int unsigned MacroDepth = Shallow ? 64 : 128;
     localparam int unsigned MacroAW = Shallow ? 6 : 7;
@@ -87,8 +88,8 @@ module sch_ram_1r1w #(
       end
     end
 
-    // The macro output is undefined between reads, while the behavioral model holds the last read,
-    // so the last read is kept in flops.
+    // Keep the last read in flops, because the macro output is undefined between reads, where the
+    // behavioral model holds it.
     always_ff @(posedge clk_i) begin
       hold_q <= rdata_o;
     end
