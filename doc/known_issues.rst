@@ -40,6 +40,10 @@ weakness found by a test or by reading the design, with its reason.
      - The arm of the phase clamp for t in the last 128 LSB below 2^23 in
        ``sch_filter_phase.sv`` is not reached by any test (``make
        coverage``). It needs a directed case.
+   * - Synthesis and timing
+     - ``make synth`` (ASAP7 at the default build, timed at the slow corner at
+       320 MHz) has no completed run yet, so no cell count, macro count or
+       slack is reported and no path has been fixed.
    * - Place and route
      - ``make pnr`` and the gate-level simulation of the synthesized netlist
        are not built yet.

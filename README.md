@@ -91,10 +91,12 @@ the requirements.
 | Output shares with one bad link | within 5% of equal | within 0.15% | `make isolation` |
 | Line and branch coverage of the RTL | 90% | 99.9% and 99.8% | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer) | proved | 5 of 5 unbounded | `make formal` |
+| Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
 
-The filter pipeline has a latency of 29 cycles and 69 multipliers at a
-maximum window of 9. Details are in `doc/accuracy.rst`, `doc/performance.rst`
-and `doc/coverage.rst`.
+`make ci` took 41 minutes on eight cores. Synthesis and timing at full size
+(`make synth`) have not been measured yet. The filter pipeline has a latency
+of 29 cycles and 69 multipliers at a maximum window of 9. Details are in
+`doc/accuracy.rst`, `doc/performance.rst` and `doc/coverage.rst`.
 
 ## Known issues
 
