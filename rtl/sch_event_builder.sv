@@ -277,6 +277,7 @@ module sch_event_builder
     new_desc.bcid = head_q.bcid;
     new_desc.window = head_q.window;
     new_desc.bank = head_q.bank;
+    new_desc.seq = head_q.seq;
     new_desc.live = head_q.live;
     new_desc.flags.window_lost = head_lost;
     new_desc.flags.evid_jump = head_q.evid_jump;

@@ -21,6 +21,9 @@ module sch_out_arbiter
     // reservations
     input logic reserve_valid_i,
     input logic [SCH_LINK_W-1:0] reserve_link_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [SCH_SEQ_W-1:0] reserve_seq_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic [Links-1:0][SCH_REC_AW:0] rec_free_o,
     output logic [Links-1:0][SCH_REC_AW-1:0] rec_alloc_ptr_o,
 

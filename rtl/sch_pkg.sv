@@ -30,6 +30,10 @@ package sch_pkg;
   localparam int unsigned SCH_SLOT_W = 3;
   localparam int unsigned SCH_JOIN_SPAN = 1024;
 
+  // Accept sequence numbers order the fragments at the output. Waiting fragments span fewer than
+  // 2^(SCH_SEQ_W-1) accepts, so their ages compare correctly modulo 2^SCH_SEQ_W.
+  localparam int unsigned SCH_SEQ_W = 7;
+
   // coefficient record
   localparam int unsigned SCH_COEF_W = 16;
   localparam int unsigned SCH_COEF_COUNT = 4 * SCH_MAX_WINDOW + 4;
@@ -65,8 +69,8 @@ package sch_pkg;
       max_window: 9,
       sample_width: 10,
       pipelines: 2,
-      record_fifo_depth: 32,
-      raw_fifo_depth: 32
+      record_fifo_depth: 64,
+      raw_fifo_depth: 64
   };
 
   // derived sizes
@@ -202,6 +206,7 @@ package sch_pkg;
     logic [SCH_XING_W-1:0] start;
     logic [SCH_WIN_W-1:0] window;
     logic bank;
+    logic [SCH_SEQ_W-1:0] seq;
     logic [SCH_MAX_LINKS-1:0] live;
     logic evid_jump;
     logic accepts_lost;
@@ -214,6 +219,7 @@ package sch_pkg;
     logic [SCH_BCID_W-1:0] bcid;
     logic [SCH_WIN_W-1:0] window;
     logic bank;
+    logic [SCH_SEQ_W-1:0] seq;
     logic [SCH_MAX_LINKS-1:0] live;
     sch_evflags_t flags;
   } sch_desc_t;

@@ -25,6 +25,7 @@ module sch_scheduler
     input logic [Links-1:0][SCH_REC_AW-1:0] rec_alloc_ptr_i,
     output logic reserve_valid_o,
     output logic [SCH_LINK_W-1:0] reserve_link_o,
+    output logic [SCH_SEQ_W-1:0] reserve_seq_o,
 
     // feeders
     input logic [Pipes-1:0] feeder_ready_i,
@@ -246,6 +247,7 @@ module sch_scheduler
       grant_valid_o   <= '0;
       reserve_valid_o <= 1'b0;
       reserve_link_o  <= '0;
+      reserve_seq_o   <= '0;
     end else begin
       for (int p = 0; p < Pipes; p++) begin
         grant_valid_o[p] <= pick_valid_q && (pick_pipe_q == PipeW'(p));
@@ -253,6 +255,7 @@ module sch_scheduler
       reserve_valid_o <= pick_valid_q;
       if (pick_valid_q) begin
         reserve_link_o <= pick_link_q;
+        reserve_seq_o  <= event_desc_i[pick_link_q].seq;
       end
     end
   end

@@ -87,6 +87,7 @@ module sch_top
   logic [Links-1:0][SCH_REC_AW-1:0] rec_alloc_ptr;
   logic reserve_valid;
   logic [SCH_LINK_W-1:0] reserve_link;
+  logic [SCH_SEQ_W-1:0] reserve_seq;
   logic [Pipes-1:0] feeder_ready;
   logic [Pipes-1:0] grant_valid;
   sch_grant_t [Pipes-1:0] grant;
@@ -293,6 +294,7 @@ module sch_top
       .rec_alloc_ptr_i   (rec_alloc_ptr),
       .reserve_valid_o   (reserve_valid),
       .reserve_link_o    (reserve_link),
+      .reserve_seq_o     (reserve_seq),
       .feeder_ready_i    (feeder_ready),
       .grant_valid_o     (grant_valid),
       .grant_o           (grant),
@@ -408,6 +410,7 @@ module sch_top
       .link_ctrl_i    (link_ctrl),
       .reserve_valid_i(reserve_valid),
       .reserve_link_i (reserve_link),
+      .reserve_seq_i  (reserve_seq),
       .rec_free_o     (rec_free),
       .rec_alloc_ptr_o(rec_alloc_ptr),
       .rec_wr_i       (rec_wr),

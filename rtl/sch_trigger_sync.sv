@@ -107,6 +107,7 @@ module sch_trigger_sync
   logic locate_bank;
   logic locate_evid_jump;
   logic locate_accepts_lost;
+  logic [SCH_SEQ_W-1:0] locate_seq;
   logic [SCH_XING_W-1:0] locate_xing;
   logic [SCH_BCID_W-1:0] locate_distance;
   link_state_t [Links-1:0] locate_state;
@@ -272,6 +273,15 @@ module sch_trigger_sync
     end
   end
 
+  // accept sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locate_seq <= '0;
+    end else if (locate_valid) begin
+      locate_seq <= locate_seq + 1'b1;
+    end
+  end
+
   // The link state is sampled a cycle after the accept, which with the ingress's own register
   // gives the state from before the accept's cycle.
   always_ff @(posedge clk_i) begin
@@ -299,6 +309,7 @@ module sch_trigger_sync
     locate_entry.start = locate_start;
     locate_entry.window = locate_bank_ctrl.window;
     locate_entry.bank = locate_bank;
+    locate_entry.seq = locate_seq;
     locate_entry.evid_jump = locate_evid_jump;
     locate_entry.accepts_lost = locate_accepts_lost;
   end

@@ -119,8 +119,8 @@ class BuildConfig:
     max_window: int = 9
     sample_width: int = 10
     pipelines: int = 2
-    record_fifo_depth: int = 32
-    raw_fifo_depth: int = 32
+    record_fifo_depth: int = 64
+    raw_fifo_depth: int = 64
 
     @property
     def frame_width(self) -> int:

@@ -6,8 +6,8 @@ module sch_tb_top
     parameter int MAX_WINDOW = 9,
     parameter int SAMPLE_W = 10,
     parameter int PIPES = 2,
-    parameter int REC_DEPTH = 32,
-    parameter int RAW_DEPTH = 32,
+    parameter int REC_DEPTH = 64,
+    parameter int RAW_DEPTH = 64,
     localparam sch_cfg_t Cfg = '{
         links: LINKS,
         channels: CHANNELS,
