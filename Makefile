@@ -63,3 +63,13 @@ isolation:
 
 mutants:
 	$(VENV)/bin/python dv/mutants/run.py --jobs $(JOBS)
+
+SYNTH_DIR := build/synth
+SYNTH_FLOW = $(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
+# ASAP7 synthesis in the stock flow, then setup timing at the slow corner
+.PHONY: synth
+synth:
+	mkdir -p $(SYNTH_DIR)
+	TMPDIR=/tmp $(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing

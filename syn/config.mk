@@ -1,0 +1,38 @@
+SCH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = sch_top
+export DESIGN_NICKNAME = sch
+
+# sources
+export VERILOG_FILES = $(addprefix $(SCH_ROOT)/rtl/,$(filter %.sv,$(shell cat $(SCH_ROOT)/rtl/sch_top.f)))
+export VERILOG_DEFINES = -D SCH_ASAP7_MACROS
+export SDC_FILE = $(SCH_ROOT)/syn/constraint.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+# carry chains as Kogge-Stone trees, not ripple full adders
+export ADDER_MAP_FILE =
+# The area script of abc maps in half the CPU time of the speed script, and setup still passes.
+export ABC_AREA ?= 1
+# Units are mapped one at a time, because a flat run spent over 45 minutes in abc without finishing.
+export SYNTH_HIERARCHICAL ?= 1
+
+# macros the RAM wrappers can instantiate
+SCH_MACROS = fakeram_256x128 fakeram_256x64 fakeram7_256x256 fakeram7_256x32 \
+             fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(SCH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SCH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# slow corner for timing, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
