@@ -21,16 +21,13 @@ module sch_out_arbiter
     // reservations
     input logic reserve_valid_i,
     input logic [SCH_LINK_W-1:0] reserve_link_i,
-    // verilator lint_off UNUSEDSIGNAL
     input logic [SCH_SEQ_W-1:0] reserve_seq_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic [Links-1:0][SCH_REC_AW:0] rec_free_o,
     output logic [Links-1:0][SCH_REC_AW-1:0] rec_alloc_ptr_o,
 
     // packer writes
     input rec_wr_t [Pipes-1:0] rec_wr_i,
     input raw_wr_t [Pipes-1:0] raw_wr_i,
-    output logic [Pipes-1:0] wr_ready_o,
     input raw_debit_t [Pipes-1:0] raw_debit_i,
     output logic [Links-1:0][SCH_RAW_BITS_W-1:0] raw_credit_o,
     output logic [Links-1:0][SCH_RAW_AW:0] raw_free_o,
@@ -48,71 +45,33 @@ module sch_out_arbiter
   localparam int unsigned RecAW = $clog2(CFG.record_fifo_depth);
   localparam int unsigned FragWords = sch_fragment_rec_words(CFG);
   localparam int unsigned RawMaxWords = sch_raw_max_words(CFG);
-  localparam int unsigned Quantum = FragWords + RawMaxWords;
-  localparam int unsigned DeficitW = $clog2(Quantum + 1) + 1;
-  localparam logic signed [DeficitW-1:0] QuantumDeficit = DeficitW'(Quantum);
   localparam int unsigned RecLeftW = $clog2(FragWords + 1);
   localparam int unsigned MaxChanBits = CFG.max_window * CFG.sample_width;
   localparam int unsigned ChanBitsW = $clog2(MaxChanBits + 1);
   localparam int unsigned LinkIdxW = (Links > 1) ? $clog2(Links) : 1;
-  localparam int unsigned PipeW = (Pipes > 1) ? $clog2(Pipes) : 1;
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned BeatW = SCH_RAW_WORDS_W + 1;
+  localparam int unsigned PacketLeftW = BeatW;
+  localparam logic [SCH_SEQ_W-1:0] HalfRange = SCH_SEQ_W'(1 << (SCH_SEQ_W - 1));
 
   typedef struct packed {
     logic last;
     logic [SCH_AXI_W-1:0] data;
   } out_word_t;
 
-  if (Pipes < 1 || Pipes > 2) begin : g_pipes_check
-    $error("the write arbitration serves one or two packers");
+  // The pick takes three cycles after a fragment starts, so the shortest packet must last four.
+  // The raw count of a fragment must also be back before its last record word is read.
+  if (FragWords < 4) begin : g_frag_check
+    $error("fragments need at least three record words");
   end
 
-  // the raw count of a fragment must be back before its last record word is read
-  if (FragWords < 3) begin : g_frag_check
-    $error("fragments need at least two record words");
-  end
-
-  // write arbitration
-  logic clash;
-  logic [PipeW-1:0] favored;
-  logic [Pipes-1:0] rec_take;
-  logic [Pipes-1:0] raw_take;
-
-  always_comb begin
-    clash = 1'b0;
-    wr_ready_o = '1;
-    for (int p = 0; p < Pipes; p++) begin
-      for (int q = 0; q < Pipes; q++) begin
-        if (p != q && ((rec_wr_i[p].valid && rec_wr_i[q].valid &&
-                        rec_wr_i[p].link == rec_wr_i[q].link) ||
-                       (raw_wr_i[p].valid && raw_wr_i[q].valid &&
-                        raw_wr_i[p].link == raw_wr_i[q].link))) begin
-          clash = 1'b1;
-          if (favored != PipeW'(p)) begin
-            wr_ready_o[p] = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < Pipes; p++) begin
-      rec_take[p] = rec_wr_i[p].valid && wr_ready_o[p];
-      raw_take[p] = raw_wr_i[p].valid && wr_ready_o[p];
-    end
-  end
-
-  // the loser of a clash wins the next one
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      favored <= '0;
-    end else if (clash) begin
-      favored <= favored + 1'b1;
-    end
-  end
+  // a is older than b when b - a is 1 to 63 modulo 128
+  function automatic logic older(logic [SCH_SEQ_W-1:0] a, logic [SCH_SEQ_W-1:0] b);
+    logic [SCH_SEQ_W-1:0] distance;
+    distance = b - a;
+    return distance != '0 && !distance[SCH_SEQ_W-1];
+  endfunction
 
   // commits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -122,7 +81,7 @@ module sch_out_arbiter
       commit_bank_o  <= '0;
     end else begin
       for (int p = 0; p < Pipes; p++) begin
-        commit_valid_o[p] <= rec_take[p] && rec_wr_i[p].commit;
+        commit_valid_o[p] <= rec_wr_i[p].valid && rec_wr_i[p].commit;
         commit_link_o[p]  <= rec_wr_i[p].link;
         commit_bank_o[p]  <= rec_wr_i[p].bank;
       end
@@ -131,6 +90,7 @@ module sch_out_arbiter
 
   // link buffers and credits
   logic [Links-1:0] ready;
+  logic [Links-1:0][SCH_SEQ_W-1:0] head_seq;
   logic [Links-1:0] rec_re;
   logic [Links-1:0] start;
   logic [Links-1:0] raw_re;
@@ -156,8 +116,8 @@ module sch_out_arbiter
       raw_we = 1'b0;
       raw_wdata = '0;
       for (int p = 0; p < Pipes; p++) begin
-        rec_hits[p] = rec_take[p] && rec_wr_i[p].link == SCH_LINK_W'(l);
-        raw_hits[p] = raw_take[p] && raw_wr_i[p].link == SCH_LINK_W'(l);
+        rec_hits[p] = rec_wr_i[p].valid && rec_wr_i[p].link == SCH_LINK_W'(l);
+        raw_hits[p] = raw_wr_i[p].valid && raw_wr_i[p].link == SCH_LINK_W'(l);
         if (rec_hits[p]) begin
           rec_we = 1'b1;
           commit = rec_wr_i[p].commit;
@@ -182,6 +142,7 @@ module sch_out_arbiter
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .reserve_i      (reserve_valid_i && reserve_link_i == SCH_LINK_W'(l)),
+        .reserve_seq_i  (reserve_seq_i),
         .rec_free_o     (rec_free_o[l]),
         .rec_alloc_ptr_o(rec_alloc_ptr_o[l]),
         .rec_we_i       (rec_we),
@@ -192,6 +153,7 @@ module sch_out_arbiter
         .raw_wdata_i    (raw_wdata),
         .raw_free_o     (raw_free_o[l]),
         .ready_o        (ready[l]),
+        .head_seq_o     (head_seq[l]),
         .rec_re_i       (rec_re[l]),
         .start_i        (start[l]),
         .rec_rdata_o    (rec_rdata[l]),
@@ -211,6 +173,8 @@ module sch_out_arbiter
         .credit_o(raw_credit_o[l])
     );
 
+    // A link's next event reaches the other pipeline only after its last channel has left the
+    // feeder, long before its first record, so each buffer has one writer a cycle.
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rec_hits));
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(raw_hits));
   end
@@ -220,10 +184,6 @@ module sch_out_arbiter
   logic [SCH_LINK_W-1:0] cur_link;
   logic [RecLeftW-1:0] rec_left;
   logic [SCH_RAW_WORDS_W-1:0] raw_left;
-  logic signed [DeficitW-1:0] cur_deficit;
-  logic [Links-1:0][DeficitW-1:0] deficit;
-  logic cand_valid;
-  logic [SCH_LINK_W-1:0] cand_link;
 
   // reads in flight
   logic read_valid;
@@ -244,37 +204,73 @@ module sch_out_arbiter
   logic out_empty;
   logic [OutCountW-1:0] out_count;
 
-  // next link in round robin order after the current one
-  logic first_any;
-  logic [SCH_LINK_W-1:0] first_link;
-  logic upper_any;
-  logic [SCH_LINK_W-1:0] upper_link;
+  // Pick stage 1 registers, for every pair of links, whether the first beats the second: an older
+  // head wins, and heads of one accept go in round robin order from the link after cur_link.
+  // Waiting fragments span fewer than 64 accepts (16 queued accepts, 8 derandomizer events, two
+  // feeders and at most 16 fragments in a record FIFO), so the modular compare holds.
+  logic [Links-1:0] after_cur;
+  logic [Links-1:0][Links-1:0] beats;
+  logic [Links-1:0][Links-1:0] beats_q;
+  logic [Links-1:0] seen_q;
 
   always_comb begin
-    first_any  = 1'b0;
-    first_link = '0;
-    upper_any  = 1'b0;
-    upper_link = '0;
-    for (int l = Links - 1; l >= 0; l--) begin
-      if (ready[l]) begin
-        first_any  = 1'b1;
-        first_link = SCH_LINK_W'(l);
-      end
-      if (ready[l] && SCH_LINK_W'(l) > cur_link) begin
-        upper_any  = 1'b1;
-        upper_link = SCH_LINK_W'(l);
+    for (int i = 0; i < Links; i++) begin
+      after_cur[i] = SCH_LINK_W'(i) > cur_link;
+    end
+  end
+
+  always_comb begin
+    beats = '0;
+    for (int i = 0; i < Links; i++) begin
+      for (int j = i + 1; j < Links; j++) begin
+        if (head_seq[i] == head_seq[j]) begin
+          beats[i][j] = after_cur[i] || !after_cur[j];
+        end else begin
+          beats[i][j] = older(head_seq[i], head_seq[j]);
+        end
+        beats[j][i] = !beats[i][j];
       end
     end
   end
 
-  // the candidate is registered, which is safe because only the current link loses readiness
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_valid <= 1'b0;
-      cand_link  <= '0;
+      beats_q <= '0;
+      seen_q  <= '0;
     end else begin
-      cand_valid <= first_any;
-      cand_link  <= upper_any ? upper_link : first_link;
+      beats_q <= beats;
+      seen_q  <= ready;
+    end
+  end
+
+  // pick stage 2 registers the link that beats every other link seen ready
+  logic [Links-1:0] winner;
+  logic [SCH_LINK_W-1:0] winner_link;
+  logic pick_valid_q;
+  logic [SCH_LINK_W-1:0] pick_link_q;
+
+  always_comb begin
+    winner = seen_q;
+    winner_link = '0;
+    for (int i = 0; i < Links; i++) begin
+      for (int j = 0; j < Links; j++) begin
+        if (i != j && seen_q[j] && !beats_q[i][j]) begin
+          winner[i] = 1'b0;
+        end
+      end
+      if (winner[i]) begin
+        winner_link = winner_link | SCH_LINK_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_link_q  <= '0;
+    end else begin
+      pick_valid_q <= winner != '0;
+      pick_link_q  <= winner_link;
     end
   end
 
@@ -287,14 +283,6 @@ module sch_out_arbiter
   logic issue_header;
   logic issue_last;
   logic advance;
-  logic cur_ready;
-  logic keep;
-  logic switch_link;
-  logic signed [DeficitW-1:0] leave_deficit;
-  logic signed [DeficitW-1:0] stored_deficit;
-  logic signed [DeficitW-1:0] carried_deficit;
-  logic signed [DeficitW-1:0] visit_deficit;
-  logic signed [DeficitW-1:0] fragment_size;
 
   assign out_used = (OutCountW + 1)'(out_count) + (OutCountW + 1)'(read_valid);
   assign space = out_used < (OutCountW + 1)'(OutDepth);
@@ -311,44 +299,30 @@ module sch_out_arbiter
     assign raw_re[l] = issue_raw && cur_link == SCH_LINK_W'(l);
   end
 
-  // deficit round robin, a visit lasts while the deficit stays positive
+  // A packet boundary takes the registered pick. It has seen the current link's head change,
+  // because a packet is issued over at least four cycles, and only the current link can have
+  // lost readiness since.
   assign advance = issue_last || !active;
-  assign cur_ready = ready[cur_link[LinkIdxW-1:0]];
-  assign keep = cur_ready && cur_deficit > 0;
-  assign switch_link = cand_valid && (cand_link != cur_link || cur_ready);
-  assign leave_deficit = (!cur_ready && cur_deficit > 0) ? '0 : cur_deficit;
-  assign stored_deficit = deficit[cand_link[LinkIdxW-1:0]];
-  assign carried_deficit = (cand_link == cur_link) ? leave_deficit : stored_deficit;
-  assign visit_deficit = QuantumDeficit + carried_deficit;
-  assign fragment_size = DeficitW'(FragWords) + DeficitW'(read_hdr.raw_words);
 
+  // round robin starts at link 0 after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active      <= 1'b0;
-      cur_link    <= '0;
-      rec_left    <= '0;
-      raw_left    <= '0;
-      cur_deficit <= '0;
-      deficit     <= '0;
+      active   <= 1'b0;
+      cur_link <= SCH_LINK_W'(Links - 1);
+      rec_left <= '0;
+      raw_left <= '0;
     end else if (advance) begin
       raw_left <= '0;
-      if (keep) begin
+      if (pick_valid_q) begin
         active   <= 1'b1;
+        cur_link <= pick_link_q;
         rec_left <= RecLeftW'(FragWords);
-      end else if (switch_link) begin
-        active <= 1'b1;
-        cur_link <= cand_link;
-        rec_left <= RecLeftW'(FragWords);
-        cur_deficit <= visit_deficit;
-        deficit[cur_link[LinkIdxW-1:0]] <= leave_deficit;
       end else begin
-        active <= 1'b0;
+        active   <= 1'b0;
         rec_left <= '0;
-        cur_deficit <= leave_deficit;
       end
     end else if (read_valid && read_header) begin
       raw_left <= read_hdr.raw_words;
-      cur_deficit <= cur_deficit - fragment_size;
       if (issue_rec) begin
         rec_left <= rec_left - 1'b1;
       end
@@ -426,6 +400,56 @@ module sch_out_arbiter
     end
   end
 
+  // packet at the read stage, counted from its header
+  logic [PacketLeftW-1:0] words_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      words_left <= '0;
+    end else if (read_valid) begin
+      words_left <= read_header ? PacketLeftW'(FragWords - 1) + PacketLeftW'(read_hdr.raw_words) :
+          words_left - 1'b1;
+    end
+  end
+
+  // heads as the pick saw them
+  logic [Links-1:0][SCH_SEQ_W-1:0] seen_seq_q;
+  logic [SCH_LINK_W-1:0] seen_cur_q;
+  int unsigned seen_cur;
+  logic heads_in_range;
+  logic winner_oldest;
+
+  always_ff @(posedge clk_i) begin
+    seen_seq_q <= head_seq;
+    seen_cur_q <= cur_link;
+  end
+
+  assign seen_cur = 32'(seen_cur_q);
+
+  function automatic int unsigned turn(int unsigned link, int unsigned previous);
+    return (link > previous) ? link - previous - 1 : link + Links - previous - 1;
+  endfunction
+
+  always_comb begin
+    heads_in_range = 1'b1;
+    winner_oldest  = 1'b1;
+    for (int i = 0; i < Links; i++) begin
+      for (int j = 0; j < Links; j++) begin
+        if (ready[i] && ready[j] && head_seq[i] - head_seq[j] == HalfRange) begin
+          heads_in_range = 1'b0;
+        end
+        if (winner[i] && seen_q[j] && i != j) begin
+          if (older(seen_seq_q[j], seen_seq_q[i])) begin
+            winner_oldest = 1'b0;
+          end
+          if (seen_seq_q[j] == seen_seq_q[i] && turn(j, seen_cur) < turn(i, seen_cur)) begin
+            winner_oldest = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_hold |=> m_axis_tvalid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_hold |=> $stable(out_head));
@@ -441,13 +465,33 @@ module sch_out_arbiter
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_valid && read_header |-> !advance && !issue_raw);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cur_deficit > -QuantumDeficit && cur_deficit <= QuantumDeficit);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
       reserve_valid_i |-> 32'(reserve_link_i) < Links);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !active |-> rec_left == '0);
 
+  // whole packets, one at a time
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_valid |-> read_header == (words_left == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_valid && !read_header |-> read_link == $past(
+      read_link
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_valid |-> read_last == (!read_header && words_left == PacketLeftW'(1)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start));
+
+  // the pick
+  assert property (@(posedge clk_i) disable iff (!rst_ni) heads_in_range);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(winner));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seen_q != '0 |-> winner != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) winner_oldest);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid_q |-> 32'(pick_link_q) < Links);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance && pick_valid_q |-> ready[pick_link_q[LinkIdxW-1:0]]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_header |-> ready[cur_link[LinkIdxW-1:0]]);
+
   for (genvar p = 0; p < Pipes; p++) begin : g_pipe_assert
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !wr_ready_o[p] |-> clash);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rec_wr_i[p].valid |-> 32'(rec_wr_i[p].link) < Links &&
         32'(rec_wr_i[p].addr) < CFG.record_fifo_depth);

@@ -12,6 +12,7 @@ module sch_out_buffer
 
     // reservation at the grant
     input logic reserve_i,
+    input logic [SCH_SEQ_W-1:0] reserve_seq_i,
     output logic [SCH_REC_AW:0] rec_free_o,
     output logic [SCH_REC_AW-1:0] rec_alloc_ptr_o,
 
@@ -26,6 +27,7 @@ module sch_out_buffer
 
     // output reads
     output logic ready_o,
+    output logic [SCH_SEQ_W-1:0] head_seq_o,
     input logic rec_re_i,
     input logic start_i,
     output logic [SCH_AXI_W-1:0] rec_rdata_o,
@@ -36,6 +38,8 @@ module sch_out_buffer
   localparam int unsigned FragWords = sch_fragment_rec_words(CFG);
   localparam int unsigned RawMaxWords = sch_raw_max_words(CFG);
   localparam logic [RecAW:0] FragStep = (RecAW + 1)'(FragWords);
+  localparam int unsigned FragSlots = RecDepth / FragWords;
+  localparam int unsigned SlotCountW = $clog2(FragSlots + 1);
 
   // pointers carry one wrap bit above the address
   logic [RecAW:0] alloc_ptr;
@@ -104,6 +108,26 @@ module sch_out_buffer
   assign raw_free_o = (SCH_RAW_AW + 1)'(RawDepth) - (SCH_RAW_AW + 1)'(raw_used);
   assign ready_o = (commit_ptr != start_ptr);
 
+  // accept sequence of every reserved fragment not yet started
+  logic seq_full;
+  logic seq_empty;
+  logic [SlotCountW-1:0] seq_count;
+
+  sch_fifo #(
+      .data_t(logic [SCH_SEQ_W-1:0]),
+      .DEPTH (FragSlots)
+  ) u_seq (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (reserve_i),
+      .data_i (reserve_seq_i),
+      .full_o (seq_full),
+      .pop_i  (start_i),
+      .data_o (head_seq_o),
+      .empty_o(seq_empty),
+      .count_o(seq_count)
+  );
+
   sch_ram_1r1w #(
       .DEPTH(RecDepth),
       .WIDTH(SCH_AXI_W)
@@ -134,8 +158,10 @@ module sch_out_buffer
   logic [RecAW-1:0] rec_wr_offset;
   logic [  RecAW:0] rec_open_words;
   logic [  RecAW:0] rec_closed_words;
+  logic [  RecAW:0] rec_waiting_words;
 
   assign rec_wr_offset = rec_waddr_i - commit_ptr[RecAW-1:0];
+  assign rec_waiting_words = alloc_ptr - start_ptr;
   assign rec_open_words = alloc_ptr - commit_ptr;
   assign rec_closed_words = commit_ptr - rec_rd_ptr;
 
@@ -150,6 +176,10 @@ module sch_out_buffer
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_re_i |-> rec_closed_words != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i |-> rec_re_i && ready_o && rec_rd_ptr == start_ptr);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_i |-> !seq_full);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o |-> !seq_empty);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(rec_waiting_words) == FragWords * 32'(seq_count));
   assert property (@(posedge clk_i) disable iff (!rst_ni) raw_we_i |-> 32'(raw_used) < RawDepth);
   assert property (@(posedge clk_i) disable iff (!rst_ni) raw_re_i |-> raw_used != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -116,7 +116,6 @@ module sch_top
   // output buffers
   sch_rec_wr_t [Pipes-1:0] rec_wr;
   sch_raw_wr_t [Pipes-1:0] raw_wr;
-  logic [Pipes-1:0] wr_ready;
   sch_raw_debit_t [Pipes-1:0] raw_debit;
   logic [Links-1:0][SCH_RAW_BITS_W-1:0] raw_credit;
   logic [Links-1:0][SCH_RAW_AW:0] raw_free;
@@ -393,7 +392,7 @@ module sch_top
         .raw_drop_link_o (raw_drop_link[p]),
         .rec_wr_o        (rec_wr[p]),
         .raw_wr_o        (raw_wr[p]),
-        .wr_ready_i      (wr_ready[p])
+        .wr_ready_i      (1'b1)
     );
   end
 
@@ -415,7 +414,6 @@ module sch_top
       .rec_alloc_ptr_o(rec_alloc_ptr),
       .rec_wr_i       (rec_wr),
       .raw_wr_i       (raw_wr),
-      .wr_ready_o     (wr_ready),
       .raw_debit_i    (raw_debit),
       .raw_credit_o   (raw_credit),
       .raw_free_o     (raw_free),

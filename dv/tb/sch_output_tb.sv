@@ -6,8 +6,8 @@ module sch_output_tb
     parameter int MAX_WINDOW = 9,
     parameter int SAMPLE_W = 12,
     parameter int PIPES = 2,
-    parameter int REC_DEPTH = 32,
-    parameter int RAW_DEPTH = 32,
+    parameter int REC_DEPTH = 64,
+    parameter int RAW_DEPTH = 64,
     localparam sch_cfg_t Cfg = '{
         links: LINKS,
         channels: CHANNELS,
@@ -27,6 +27,7 @@ module sch_output_tb
     // scheduler side
     input logic reserve_valid_i,
     input logic [SCH_LINK_W-1:0] reserve_link_i,
+    input logic [SCH_SEQ_W-1:0] reserve_seq_i,
     output logic [LINKS-1:0][SCH_REC_AW:0] rec_free_o,
     output logic [LINKS-1:0][SCH_REC_AW-1:0] rec_alloc_ptr_o,
 
@@ -41,7 +42,6 @@ module sch_output_tb
     output logic [LINKS-1:0][SCH_RAW_AW:0] raw_free_o,
     output logic [PIPES-1:0] raw_drop_valid_o,
     output logic [PIPES-1:0][SCH_LINK_W-1:0] raw_drop_link_o,
-    output logic [PIPES-1:0] wr_ready_o,
     output logic [PIPES-1:0] commit_valid_o,
     output logic [PIPES-1:0][SCH_LINK_W-1:0] commit_link_o,
     output logic [PIPES-1:0] commit_bank_o,
@@ -87,7 +87,7 @@ module sch_output_tb
         .raw_drop_link_o (raw_drop_link_o[p]),
         .rec_wr_o        (rec_wr[p]),
         .raw_wr_o        (raw_wr[p]),
-        .wr_ready_i      (wr_ready_o[p])
+        .wr_ready_i      (1'b1)
     );
   end
 
@@ -104,11 +104,11 @@ module sch_output_tb
       .link_ctrl_i    (link_ctrl),
       .reserve_valid_i(reserve_valid_i),
       .reserve_link_i (reserve_link_i),
+      .reserve_seq_i  (reserve_seq_i),
       .rec_free_o     (rec_free_o),
       .rec_alloc_ptr_o(rec_alloc_ptr_o),
       .rec_wr_i       (rec_wr),
       .raw_wr_i       (raw_wr),
-      .wr_ready_o     (wr_ready_o),
       .raw_debit_i    (raw_debit),
       .raw_credit_o   (raw_credit_o),
       .raw_free_o     (raw_free_o),

@@ -12,6 +12,8 @@ from tb.runner import ROOT, run
 
 AXI_W = 128
 HEADER_MARKER = 0xA5
+SEQ_W = 7
+SEQ_SPAN = 1 << (SEQ_W - 1)
 RAW_DROPPED_FLAG = 0x40
 RAW_SENT_BIT = 6
 RAW_DROPPED_BIT = 7
@@ -20,8 +22,16 @@ XING_CYCLES = 8
 PKG_MAX_WINDOW = 9
 PKG_SAMPLE_W = 12
 
-DESC_FIELDS = [("evid", 24), ("bcid", 12), ("window", 4), ("bank", 1), ("live", 16), ("flags", 8)]
-EVENT_FIELDS = [("link", 4), ("rec_base", 6), ("desc", 65)]
+DESC_FIELDS = [
+    ("evid", 24),
+    ("bcid", 12),
+    ("window", 4),
+    ("bank", 1),
+    ("seq", SEQ_W),
+    ("live", 16),
+    ("flags", 8),
+]
+EVENT_FIELDS = [("link", 4), ("rec_base", 6), ("desc", sum(width for _, width in DESC_FIELDS))]
 RESULT_FIELDS = [
     ("link", 4),
     ("channel", 4),
@@ -106,6 +116,8 @@ class LinkEvent:
     expect_shipped: set | None = None
     ready_at: int = 0
     pipe: int | None = None
+    accept: int | None = None
+    committed_at: int | None = None
 
 
 def make_event(rng, cfg, link, evid, raw_prob, window=None, requests=None):
@@ -141,6 +153,26 @@ def make_event(rng, cfg, link, evid, raw_prob, window=None, requests=None):
         requests=requests,
         samples=samples,
     )
+
+
+def turn(link, previous, links):
+    return (link - previous - 1) % links
+
+
+def accept_order(queues, previous, links):
+    """Oldest accept first among the link heads, then round robin from the link after the last one served."""
+    queues = {link: deque(accepts) for link, accepts in queues.items() if accepts}
+    order = []
+    while queues:
+        oldest = min(queue[0] for queue in queues.values())
+        tied = [link for link, queue in queues.items() if queue[0] == oldest]
+        link = min(tied, key=lambda candidate: turn(candidate, previous, links))
+        order.append((link, oldest))
+        queues[link].popleft()
+        if not queues[link]:
+            del queues[link]
+        previous = link
+    return order
 
 
 def raw_stream(cfg, event, shipped):
@@ -183,7 +215,11 @@ class Env:
         self.actions = {}
         self.pending = [deque() for _ in range(links)]
         self.expected = [deque() for _ in range(links)]
+        self.uncommitted = [deque() for _ in range(links)]
         self.link_free_at = [0] * links
+        self.link_pipe = [None] * links
+        self.link_started_at = [0] * links
+        self.last_accept = [None] * links
         self.pipe_free = [0] * self.cfg.pipes
         self.grant_pointer = 0
         self.packet = []
@@ -197,8 +233,10 @@ class Env:
         self.shipped_bits = [0] * links
         self.gained = [0] * links
         self.burst_max = [0] * links
-        self.clashes = 0
         self.handshakes = []
+        self.sent = []
+        self.order_checks = 0
+        self.order_compares = 0
         self.grants = []
         self.released_at = None
         self.packet_link = 0
@@ -206,6 +244,11 @@ class Env:
     # stimulus
     def add(self, event, ready_at=0):
         event.ready_at = ready_at
+        if event.accept is None:
+            event.accept = event.evid
+        last = self.last_accept[event.link]
+        assert last is None or event.accept > last, "events of a link must follow accept order"
+        self.last_accept[event.link] = event.accept
         self.pending[event.link].append(event)
 
     def outstanding(self):
@@ -214,31 +257,53 @@ class Env:
     def schedule(self, cycle, action):
         self.actions.setdefault(cycle, []).append(action)
 
+    def oldest_waiting(self):
+        heads = [queue[0].accept for queue in self.expected if queue]
+        return min(heads) if heads else None
+
     def grant(self, rec_free, alloc_ptr):
         cfg = self.cfg
+        oldest = self.oldest_waiting()
         for offset in range(cfg.links):
             link = (self.grant_pointer + offset) % cfg.links
             queue = self.pending[link]
-            if not queue or queue[0].ready_at > self.cycle:
+            if not queue or queue[0].ready_at > self.cycle or rec_free[link] < cfg.frag_words:
                 continue
-            if self.link_free_at[link] > self.cycle or rec_free[link] < cfg.frag_words:
+
+            # the block never holds fragments of accepts 64 or more apart
+            if oldest is not None and queue[0].accept - oldest >= SEQ_SPAN:
                 continue
-            event = queue.popleft()
+
+            event = queue[0]
             if event.pipe is not None:
                 pipe = event.pipe
             elif self.force_pipe is not None:
                 pipe = self.force_pipe
             else:
                 pipe = min(range(cfg.pipes), key=lambda p: self.pipe_free[p])
-            read_delay = 0 if self.tight else event.window
+
+            # With tight timing a link's next event follows on its own feeder as soon as the last
+            # one starts, and moves to the other feeder once its last channel has been sent.
+            if self.tight and pipe == self.link_pipe[link]:
+                if self.link_started_at[link] > self.cycle:
+                    continue
+                read_delay = 0
+            else:
+                if self.link_free_at[link] > self.cycle:
+                    continue
+                read_delay = event.window
+            queue.popleft()
             start = max(self.cycle + 1 + read_delay, self.pipe_free[pipe])
             self.pipe_free[pipe] = start + cfg.channels
-            self.link_free_at[link] = start + cfg.channels - (1 if self.tight else 0)
+            self.link_free_at[link] = start + cfg.channels
+            self.link_pipe[link] = pipe
+            self.link_started_at[link] = start
             self.grant_pointer = (link + 1) % cfg.links
             self.grants.append((self.cycle, link))
             self.expected[link].append(event)
+            self.uncommitted[link].append(event)
             self.schedule_feed(event, pipe, start, alloc_ptr[link])
-            return link
+            return event
         return None
 
     def schedule_feed(self, event, pipe, start, rec_base):
@@ -250,6 +315,7 @@ class Env:
                 "bcid": event.bcid,
                 "window": event.window,
                 "bank": event.bank,
+                "seq": event.accept,
                 "live": event.live,
                 "flags": event.flags,
             },
@@ -335,8 +401,37 @@ class Env:
         assert all(last == (index == len(words) - 1) for index, (_, last) in enumerate(words))
 
         self.received[link] += 1
+        self.sent.append((link, event.accept))
         self.dropped_seen[link] += len(dropped)
         self.shipped_bits[link] += bits
+
+    def check_order(self, header_word):
+        """A fragment whose commit the pick must have seen never loses to a younger one."""
+        cfg = self.cfg
+        header = unpack(HEADER_FIELDS, header_word)
+        link = header["link"]
+        if link >= cfg.links or not self.expected[link]:
+            return
+        chosen = self.expected[link][0]
+        assert chosen.committed_at is not None, f"link {link} sent evid {chosen.evid} before its commit"
+
+        # The pick is fixed at least two cycles after the handshake of the word four places back,
+        # and it sees commits shown on commit_valid_o two cycles before it is fixed.
+        index = len(self.handshakes)
+        if index < 4:
+            return
+        seen_by = self.handshakes[index - 4][0] - 1
+        previous = self.handshakes[index - 1][1]
+        self.order_checks += 1
+        for other in range(cfg.links):
+            for event in self.expected[other]:
+                if event is chosen or event.committed_at is None or event.committed_at > seen_by:
+                    continue
+                self.order_compares += 1
+                where = f"link {link} accept {chosen.accept} sent before link {other} accept {event.accept}"
+                assert event.accept >= chosen.accept, where
+                if event.accept == chosen.accept:
+                    assert turn(link, previous, cfg.links) < turn(other, previous, cfg.links), where
 
     def check_totals(self):
         cfg = self.cfg
@@ -373,6 +468,7 @@ class Env:
         if self.last_valid and self.last_ready:
             if not self.packet:
                 self.packet_link = unpack(HEADER_FIELDS, self.last_word[0])["link"]
+                self.check_order(self.last_word[0])
             self.handshakes.append((self.cycle - 1, self.packet_link, self.last_word[1]))
             self.packet.append(self.last_word)
             if self.last_word[1]:
@@ -386,11 +482,12 @@ class Env:
         drop_link = int(dut.raw_drop_link_o.value)
         for pipe in range(cfg.pipes):
             if commit_valid >> pipe & 1:
-                self.commits[(commit_link >> (4 * pipe)) & 0xF] += 1
+                link = (commit_link >> (4 * pipe)) & 0xF
+                self.commits[link] += 1
+                assert self.uncommitted[link], f"commit on link {link} with nothing reserved"
+                self.uncommitted[link].popleft().committed_at = self.cycle
             if drop_valid >> pipe & 1:
                 self.drops[(drop_link >> (4 * pipe)) & 0xF] += 1
-        if int(dut.wr_ready_o.value) != (1 << cfg.pipes) - 1:
-            self.clashes += 1
 
         # pipeline side
         event_valid = 0
@@ -414,9 +511,10 @@ class Env:
         alloc_bus = int(dut.rec_alloc_ptr_o.value)
         rec_free = [(rec_free_bus >> (7 * link)) & 0x7F for link in range(cfg.links)]
         alloc_ptr = [(alloc_bus >> (6 * link)) & 0x3F for link in range(cfg.links)]
-        link = self.grant(rec_free, alloc_ptr)
-        dut.reserve_valid_i.value = int(link is not None)
-        dut.reserve_link_i.value = link or 0
+        event = self.grant(rec_free, alloc_ptr)
+        dut.reserve_valid_i.value = int(event is not None)
+        dut.reserve_link_i.value = event.link if event else 0
+        dut.reserve_seq_i.value = event.accept % (1 << SEQ_W) if event else 0
 
         # crossing ticks and credit settings
         tick = self.cycle % XING_CYCLES == 0
@@ -441,6 +539,7 @@ class Env:
         dut.event_valid_i.value = 0
         dut.result_valid_i.value = 0
         dut.reserve_valid_i.value = 0
+        dut.reserve_seq_i.value = 0
         dut.xing_tick_i.value = 0
         dut.m_axis_tready_i.value = 0
 
@@ -506,21 +605,75 @@ async def fill_credit(env, links, rate, burst):
     await env.until(lambda: all(env.credit(link) == burst for link in links), limit, "the credit to fill")
 
 
+def sent_after_first(env, expected):
+    """Order of every fragment after the first, which was picked while it was the only one complete."""
+    first_link, first_accept = env.sent[0]
+    queues = {link: list(accepts) for link, accepts in expected.items()}
+    queues[first_link].remove(first_accept)
+    return accept_order(queues, first_link, env.cfg.links), env.sent[1:]
+
+
+@cocotb.test()
+async def oldest_accept_first(dut):
+    """Fragments of several accepts wait on several links behind a low TREADY and leave oldest first."""
+    env = await start(dut, 13)
+    cfg = env.cfg
+    rng = env.rng
+    links = list(range(min(6, cfg.links)))
+    slots = min(4, cfg.rec_depth // cfg.frag_words)
+    env.tready = lambda cycle: False
+
+    # accepts numbered across the sequence wrap, each on two links or more
+    expected = {link: [] for link in links}
+    accept = 122
+    while sum(len(accepts) for accepts in expected.values()) < slots * len(links) - 2:
+        free = [link for link in links if len(expected[link]) < slots]
+        if len(free) < 2:
+            break
+        for link in rng.sample(free, rng.randint(2, len(free))):
+            expected[link].append(accept)
+        accept += 1
+
+    # one fragment completes well before the rest, and the others complete in scrambled order
+    early = rng.choice(links)
+    ready_at = {link: 100 + rng.randrange(200) for link in links}
+    for link in links:
+        for position, number in enumerate(expected[link]):
+            event = make_event(rng, cfg, link, number, 0.3)
+            first = link == early and position == 0
+            env.add(event, ready_at=0 if first else ready_at[link] + 20 * position)
+    total = sum(len(accepts) for accepts in expected.values())
+    await env.until(lambda: sum(env.commits) == total, 3000, "every fragment to commit")
+    await env.cycles(10)
+    assert not env.handshakes, "a word left while TREADY was low"
+
+    env.tready = lambda cycle: True
+    await env.drain()
+    assert env.sent[0] == (early, expected[early][0]), f"first fragment {env.sent[0]}, expected the early one"
+    model, seen = sent_after_first(env, expected)
+    assert seen == model, f"order {seen}, model {model}"
+    ties = sum(1 for (_, one), (_, two) in zip(model, model[1:]) if one == two)
+    dut._log.info("%d fragments of %d accepts, %d in a tie", total, accept - 122, ties)
+    assert ties > 0, "no two fragments of one accept were ready together"
+
+
 @cocotb.test()
 async def back_to_back_packets(dut):
-    """Ready fragments leave with no idle cycle, and links share the words."""
+    """Ready packets of different accepts leave with no idle cycle between them."""
     env = await start(dut, 11)
     cfg = env.cfg
     links = list(range(min(4, cfg.links)))
     await fill_credit(env, links, 255, 2 * cfg.max_window * cfg.sample_width * cfg.channels)
     env.tready = lambda cycle: False
-    fragments = cfg.rec_depth // cfg.frag_words
-    evid = 0
-    for link in links:
-        for _ in range(fragments):
-            raw_prob = 1.0 if link == 0 else 0.0
-            env.add(make_event(env.rng, cfg, link, evid, raw_prob, window=cfg.max_window))
-            evid += 1
+
+    # every accept has one link, so each packet follows one of another accept and link
+    fragments = min(12, cfg.rec_depth // cfg.frag_words)
+    expected = {link: [] for link in links}
+    for accept in range(fragments * len(links)):
+        link = links[accept % len(links)]
+        raw_prob = 1.0 if link == 0 else 0.0
+        env.add(make_event(env.rng, cfg, link, accept, raw_prob, window=cfg.max_window))
+        expected[link].append(accept)
     total = fragments * len(links)
     await env.until(lambda: sum(env.commits) == total, 5000, "every fragment to commit")
     await env.cycles(10)
@@ -533,18 +686,9 @@ async def back_to_back_packets(dut):
     assert cycles[0] >= released
     gaps = [later - earlier - 1 for earlier, later in zip(cycles, cycles[1:]) if later - earlier > 1]
     assert not gaps, f"idle cycles between ready packets: {gaps}"
-
-    # while every link still has fragments, no link is ahead by more than two quanta
-    sent = dict.fromkeys(links, 0)
-    left = dict.fromkeys(links, fragments)
-    spread = 0
-    for _, link, last in env.handshakes:
-        sent[link] += 1
-        left[link] -= int(last)
-        if all(left.values()):
-            spread = max(spread, max(sent.values()) - min(sent.values()))
-    assert spread <= 2 * cfg.quantum, f"word spread {spread} over two quanta of {cfg.quantum}"
-    dut._log.info("%d words back to back, largest spread %d words", len(cycles), spread)
+    model, seen = sent_after_first(env, expected)
+    assert seen == model, f"order {seen}, model {model}"
+    dut._log.info("%d words in %d packets back to back", len(cycles), total)
 
 
 @cocotb.test()
@@ -626,7 +770,7 @@ async def credit_exact(dut):
     assert env.credit(link) == bits
 
 
-async def random_traffic(env, cycles, evid):
+async def random_traffic(env, cycles, accept):
     cfg = env.cfg
     rng = env.rng
     for link in range(cfg.links):
@@ -634,14 +778,22 @@ async def random_traffic(env, cycles, evid):
         env.bursts[link] = rng.choice([0, 256, 2048, 8000])
     duty = rng.choice([0.5, 0.8, 1.0])
     env.tready = lambda cycle: rng.random() < duty
+
+    # each accept has a random set of links, whose fragments complete at scattered times
+    share = 0.3
+    accept_rate = min(0.5, 0.08 / (share * cfg.links))
+    ready_at = [0] * cfg.links
     end = env.cycle + cycles
     while env.cycle < end:
-        if rng.random() < 0.08:
-            link = rng.randrange(cfg.links)
-            env.add(make_event(rng, cfg, link, evid, rng.choice([0.0, 0.1, 0.5, 1.0])), ready_at=env.cycle)
-            evid += 1
+        if rng.random() < accept_rate:
+            chosen = [link for link in range(cfg.links) if rng.random() < share] or [rng.randrange(cfg.links)]
+            raw_prob = rng.choice([0.0, 0.1, 0.5, 1.0])
+            for link in chosen:
+                ready_at[link] = max(ready_at[link], env.cycle + rng.randrange(40))
+                env.add(make_event(rng, cfg, link, accept, raw_prob), ready_at=ready_at[link])
+            accept += 1
         await env.cycles(1)
-    return evid
+    return accept
 
 
 @cocotb.test()
@@ -652,12 +804,19 @@ async def random_mix(dut):
     for _ in range(4):
         evid = await random_traffic(env, 1500, evid)
         await env.drain()
-    dut._log.info("%d fragments, %d dropped raw channels", sum(env.received), sum(env.dropped_seen))
+    dut._log.info(
+        "%d fragments, %d dropped raw channels, %d order checks with %d compares",
+        sum(env.received),
+        sum(env.dropped_seen),
+        env.order_checks,
+        env.order_compares,
+    )
+    assert env.order_compares > 0, "the order check never compared two waiting fragments"
 
 
 @cocotb.test()
-async def write_clash(dut):
-    """One link handed between packers with no gap, so their writes meet on one buffer."""
+async def link_handover(dut):
+    """Links handed between packers as early as the scheduler allows, with one writer a buffer."""
     env = await start(dut, 61)
     cfg = env.cfg
     await fill_credit(env, [0, 1], 255, 2 * cfg.max_window * cfg.sample_width * cfg.channels)
@@ -665,10 +824,9 @@ async def write_clash(dut):
     for evid in range(24):
         link = evid // 8 % 2
         event = make_event(env.rng, cfg, link, evid, 0.3, window=cfg.max_window)
-        event.pipe = evid % cfg.pipes
+        event.pipe = evid // 2 % cfg.pipes
         env.add(event)
     await env.drain()
-    assert env.clashes > 0, "no write clash happened"
 
 
 @cocotb.test()
@@ -711,6 +869,15 @@ CONFIGS = {
         "REC_DEPTH": 32,
         "RAW_DEPTH": 32,
     },
+    "short": {
+        "LINKS": 6,
+        "CHANNELS": 6,
+        "MAX_WINDOW": 5,
+        "SAMPLE_W": 10,
+        "PIPES": 2,
+        "REC_DEPTH": 64,
+        "RAW_DEPTH": 64,
+    },
     "small": {
         "LINKS": 4,
         "CHANNELS": 7,
@@ -736,6 +903,7 @@ SOURCES = [
 ] + [ROOT / "dv" / "tb" / "sch_output_tb.sv"]
 
 SINGLE_PIPE_TESTS = [
+    "oldest_accept_first",
     "back_to_back_packets",
     "raw_under_backpressure",
     "full_raw_one_pipeline",
