@@ -29,8 +29,8 @@ Field                         Range      Default   Meaning
 ``max_window`` (M)            5 to 9     9         largest run-time window
 ``sample_width`` (N)          10 to 12   10        bits a sample
 ``pipelines`` (P)             1 or 2     2         filter pipelines
-``record_fifo_depth``         32 or 64   32        words of each link's record FIFO
-``raw_fifo_depth``            32 or 64   32        words of each link's raw FIFO
+``record_fifo_depth``         32 or 64   64        words of each link's record FIFO
+``raw_fifo_depth``            32 or 64   64        words of each link's raw FIFO
 ============================  =========  ========  ======================================
 
 The frame width is C x N + 8 bits, which is 128 bits at the default.
@@ -497,13 +497,26 @@ probability of 5%.
 Output stream
 -------------
 
-Fragments of one link leave in event order. Fragments of different links
-interleave only at packet boundaries, and their order is not specified. The
-output arbiter serves links with complete fragments by deficit round robin on
-words, with a quantum of one largest fragment. A fragment is sent whole, so a
-link's deficit can fall to one fragment below zero. When fragments are ready and
-TREADY is high, packets leave back to back with no idle cycle. TDATA and
-TLAST hold while TVALID is high and TREADY is low.
+Each fragment is sent whole, so fragments of different links interleave only
+at packet boundaries, and the fragments of one link leave in event order. A
+fragment can be sent once it is completed in the output buffer, which happens
+in the cycle in which the packer writes its header. Of the fragments that are
+complete and first in their link's buffer, the output sends the one of the
+oldest accept, in the order in which accepts enter the accept queue. Fragments of one accept go in round-robin order, starting from
+the link after the link of the previous packet (from link 0 after reset). A
+link whose fragment is not yet complete never holds back the others. When
+fragments are ready and TREADY is high, packets leave back to back with no
+idle cycle. TDATA and TLAST hold while TVALID is high and TREADY is low.
+
+The next packet is picked while the current one is read, so the order between
+links is fixed only for fragments completed early enough. A fragment completed
+at least two cycles before the transfer of the fourth word ahead of a
+packet's header is taken into account for that packet. A fragment completed
+later can leave after a fragment of a younger accept. In particular, when
+TREADY is held low, the packet already presented on TDATA leaves first once
+TREADY rises, and every fragment completed two or more cycles before the rise
+follows in accept order. When the output is idle, the header of a fragment
+completed in cycle n is valid on TDATA from cycle n + 6.
 
 Registers
 ---------

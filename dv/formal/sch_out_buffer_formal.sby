@@ -15,13 +15,14 @@ smtbmc yices
 [script]
 # Yosys cannot prove the implications at the end of each unit, so the unit is read first
 # without its assertions and the harness then instantiates it as a module already in the design.
-read_slang --ignore-assertions sch_pkg.sv sch_formal_pkg.sv sch_ram_1r1w.sv sch_out_buffer.sv sch_out_buffer_dut_formal.sv --top sch_out_buffer_dut_formal
+read_slang --ignore-assertions sch_pkg.sv sch_formal_pkg.sv sch_ram_1r1w.sv sch_fifo.sv sch_out_buffer.sv sch_out_buffer_dut_formal.sv --top sch_out_buffer_dut_formal
 read_slang sch_pkg.sv sch_formal_pkg.sv sch_out_buffer_formal.sv --top sch_out_buffer_formal
 prep -top sch_out_buffer_formal
 
 [files]
 ../../rtl/sch_pkg.sv
 ../../rtl/sch_ram_1r1w.sv
+../../rtl/sch_fifo.sv
 ../../rtl/sch_out_buffer.sv
 sch_formal_pkg.sv
 sch_out_buffer_dut_formal.sv

@@ -2,8 +2,9 @@ module sch_out_buffer_formal
   import sch_pkg::*;
   import sch_formal_pkg::*;
 #(
-    localparam int unsigned RecDepth = SCH_FORMAL_CFG.record_fifo_depth,
-    localparam int unsigned RawDepth = SCH_FORMAL_CFG.raw_fifo_depth,
+    localparam sch_cfg_t Cfg = SCH_FORMAL_BUFFER_CFG,
+    localparam int unsigned RecDepth = Cfg.record_fifo_depth,
+    localparam int unsigned RawDepth = Cfg.raw_fifo_depth,
     localparam int unsigned RecAW = $clog2(RecDepth),
     localparam int unsigned RawAW = $clog2(RawDepth),
     localparam int unsigned DataW = 8
@@ -20,12 +21,17 @@ module sch_out_buffer_formal
     input logic [DataW-1:0] raw_data_i,
     input logic raw_read_i,
     input logic track_i,
-    input logic raw_track_i
+    input logic raw_track_i,
+    input logic [SCH_SEQ_W-1:0] seq_i,
+    input logic seq_track_i
 );
 
   localparam int unsigned PtrW = RecAW + 1;
   localparam int unsigned RawPtrW = RawAW + 1;
-  localparam int unsigned FragWords = sch_fragment_rec_words(SCH_FORMAL_CFG);
+  localparam int unsigned FragWords = sch_fragment_rec_words(Cfg);
+  localparam int unsigned Slots = RecDepth / FragWords;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned SlotCountW = $clog2(Slots + 1);
   localparam logic [PtrW-1:0] FragStep = PtrW'(FragWords);
   localparam logic [PtrW-1:0] RecSpan = PtrW'(RecDepth);
   localparam logic [RawPtrW-1:0] RawSpan = RawPtrW'(RawDepth);
@@ -54,6 +60,11 @@ module sch_out_buffer_formal
   logic [RawPtrW-1:0] raw_rd_ptr;
   logic [RecDepth-1:0][SCH_AXI_W-1:0] rec_mem;
   logic [RawDepth-1:0][SCH_AXI_W-1:0] raw_mem;
+  logic [SCH_SEQ_W-1:0] head_seq;
+  logic [Slots-1:0][SCH_SEQ_W-1:0] seq_mem;
+  logic [SlotW-1:0] seq_rd_ptr;
+  logic [SlotW-1:0] seq_wr_ptr;
+  logic [SlotCountW-1:0] seq_count;
 
   // reference pointers, counted in words with one wrap bit
   logic [PtrW-1:0] reserved_q;
@@ -126,6 +137,7 @@ module sch_out_buffer_formal
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .reserve_i      (reserve),
+      .reserve_seq_i  (seq_i),
       .rec_free_o     (rec_free),
       .rec_alloc_ptr_o(rec_alloc_ptr),
       .rec_we_i       (rec_we),
@@ -136,6 +148,7 @@ module sch_out_buffer_formal
       .raw_wdata_i    (SCH_AXI_W'(raw_data_i)),
       .raw_free_o     (raw_free),
       .ready_o        (ready),
+      .head_seq_o     (head_seq),
       .rec_re_i       (rec_re),
       .start_i        (start),
       .rec_rdata_o    (rec_rdata),
@@ -148,7 +161,11 @@ module sch_out_buffer_formal
       .raw_wr_ptr_o   (raw_wr_ptr),
       .raw_rd_ptr_o   (raw_rd_ptr),
       .rec_mem_o      (rec_mem),
-      .raw_mem_o      (raw_mem)
+      .raw_mem_o      (raw_mem),
+      .seq_mem_o      (seq_mem),
+      .seq_rd_ptr_o   (seq_rd_ptr),
+      .seq_wr_ptr_o   (seq_wr_ptr),
+      .seq_count_o    (seq_count)
   );
 
   // One record word is followed from its last write to its read. A reservation that overlaps
@@ -214,6 +231,35 @@ module sch_out_buffer_formal
     end
   end
 
+  // One reservation's sequence number is followed to the start of its fragment, which must show
+  // it as the head.
+  logic seq_tracking;
+  logic [SCH_SEQ_W-1:0] seq_tracked;
+  logic [SlotW:0] seq_ahead;
+  logic seq_tracked_start;
+  logic [PtrW-1:0] waiting_fragments;
+
+  assign waiting_fragments = open_fragments_q + ready_fragments_q;
+  assign seq_tracked_start = seq_tracking && start && seq_ahead == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_tracking <= 1'b0;
+      seq_tracked <= '0;
+      seq_ahead <= '0;
+    end else begin
+      if (seq_tracked_start) begin
+        seq_tracking <= 1'b0;
+      end else if (!seq_tracking && reserve && seq_track_i) begin
+        seq_tracking <= 1'b1;
+        seq_tracked <= seq_i;
+        seq_ahead <= (SlotW + 1)'(waiting_fragments - PtrW'(start));
+      end else if (seq_tracking && start) begin
+        seq_ahead <= seq_ahead - 1'b1;
+      end
+    end
+  end
+
   // room and reservation base
   assert property (@(posedge clk_i) disable iff (!rst_ni) used_words <= RecSpan);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -233,6 +279,10 @@ module sch_out_buffer_formal
                    raw_free == (SCH_RAW_AW + 1)'(RawSpan) - (SCH_RAW_AW + 1)'(raw_count_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !raw_checking || raw_rdata[DataW-1:0] == raw_expected);
+
+  // sequence numbers
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !seq_tracked_start || head_seq == seq_tracked);
 
   // internal lemmas that make the proof inductive
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -254,9 +304,17 @@ module sch_out_buffer_formal
                                      raw_mem[RawAW'(raw_rd_ptr + raw_ahead)][DataW-1:0] ==
                                      raw_tracked));
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(seq_count) == 32'(waiting_fragments) &&
+                   seq_wr_ptr - seq_rd_ptr == SlotW'(seq_count));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !seq_tracking || (seq_ahead < (SlotW + 1)'(seq_count) &&
+                                     seq_mem[SlotW'(seq_rd_ptr + SlotW'(seq_ahead))] == seq_tracked));
+
   // reachability
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   checking && rec_free < (SCH_REC_AW + 1)'(FragWords));
   cover property (@(posedge clk_i) disable iff (!rst_ni) raw_checking && raw_count_q >= 4);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) seq_tracked_start && seq_count >= 3);
 
 endmodule

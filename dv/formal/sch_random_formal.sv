@@ -52,7 +52,7 @@ module sch_random_formal;
       .rst_ni     (rst_n),
       .reserve_i  (stim[128]),
       .write_i    (stim[129]),
-      .offset_i   (stim[134:130]),
+      .offset_i   (stim[190:185]),
       .commit_i   (stim[135]),
       .data_i     (stim[143:136]),
       .read_i     (stim[144]),
@@ -60,7 +60,9 @@ module sch_random_formal;
       .raw_data_i (stim[153:146]),
       .raw_read_i (stim[154]),
       .track_i    (stim[155]),
-      .raw_track_i(stim[156])
+      .raw_track_i(stim[156]),
+      .seq_i      (stim[183:177]),
+      .seq_track_i(stim[184])
   );
 
   sch_event_builder_formal u_event_builder (
@@ -83,6 +85,7 @@ module sch_random_formal;
   int unsigned longest_wait = 0;
   int unsigned buffer_hits = 0;
   int unsigned raw_hits = 0;
+  int unsigned seq_hits = 0;
   int unsigned take_hits = 0;
   int unsigned lost_hits = 0;
 
@@ -98,6 +101,7 @@ module sch_random_formal;
       end
       buffer_hits <= buffer_hits + 32'(u_out_buffer.checking);
       raw_hits <= raw_hits + 32'(u_out_buffer.raw_checking);
+      seq_hits <= seq_hits + 32'(u_out_buffer.seq_tracked_start);
       take_hits <= take_hits + 32'(u_event_builder.take);
       lost_hits <= lost_hits + 32'(u_event_builder.take &&
                                    u_event_builder.event_desc.flags.window_lost);
@@ -126,10 +130,11 @@ module sch_random_formal;
       $display("fifo tracked pops %0d %0d %0d", fifo_hits[0], fifo_hits[1], fifo_hits[2]);
       $display("accept queue tracked entries %0d", queue_hits);
       $display("scheduler grants %0d, longest wait of link 0 %0d", grant_hits, longest_wait);
-      $display("output buffer tracked words %0d, raw words %0d", buffer_hits, raw_hits);
+      $display("output buffer tracked words %0d, raw words %0d, sequence numbers %0d", buffer_hits,
+               raw_hits, seq_hits);
       $display("event builder events taken %0d, window lost %0d", take_hits, lost_hits);
       if (fifo_hits[0] == 0 || fifo_hits[1] == 0 || fifo_hits[2] == 0 || queue_hits == 0 ||
-          grant_hits == 0 || buffer_hits == 0 || raw_hits == 0 || take_hits == 0 ||
+          grant_hits == 0 || buffer_hits == 0 || raw_hits == 0 || seq_hits == 0 || take_hits == 0 ||
           lost_hits == 0) begin
         $fatal(1, "a tracked check never fired");
       end
