@@ -118,6 +118,7 @@ class LinkEvent:
     pipe: int | None = None
     accept: int | None = None
     committed_at: int | None = None
+    sent_at: int | None = None
 
 
 def make_event(rng, cfg, link, evid, raw_prob, window=None, requests=None):
@@ -414,6 +415,7 @@ class Env:
             return
         chosen = self.expected[link][0]
         assert chosen.committed_at is not None, f"link {link} sent evid {chosen.evid} before its commit"
+        chosen.sent_at = self.cycle - 1
 
         # The pick is fixed at least two cycles after the handshake of the word four places back,
         # and it sees commits shown on commit_valid_o two cycles before it is fixed.
@@ -692,6 +694,23 @@ async def back_to_back_packets(dut):
 
 
 @cocotb.test()
+async def idle_latency(dut):
+    """A fragment that completes while the output is idle has its header valid six cycles later."""
+    env = await start(dut, 17)
+    cfg = env.cfg
+    events = []
+    for evid in range(6):
+        event = make_event(env.rng, cfg, evid % cfg.links, evid, 0.0)
+        events.append(event)
+        env.add(event, ready_at=env.cycle + 80 * evid)
+    await env.drain()
+
+    # commit_valid_o is high in the cycle after the header is written
+    delays = [event.sent_at - (event.committed_at - 1) for event in events]
+    assert delays == [6] * len(events), f"header valid {delays} cycles after completion"
+
+
+@cocotb.test()
 async def raw_under_backpressure(dut):
     """Back-to-back raw events on one link while TREADY is low, then released."""
     env = await start(dut, 23)
@@ -904,6 +923,7 @@ SOURCES = [
 
 SINGLE_PIPE_TESTS = [
     "oldest_accept_first",
+    "idle_latency",
     "back_to_back_packets",
     "raw_under_backpressure",
     "full_raw_one_pipeline",
