@@ -34,7 +34,8 @@ test:
 accuracy:
 	$(PYTEST) dv/tests/test_filter_pipe.py -k test_filter_accuracy -s
 
-FORMAL_PROOFS := sch_fifo sch_accept_queue sch_event_builder sch_scheduler sch_out_buffer
+FORMAL_PROOFS := sch_fifo sch_accept_queue sch_event_builder sch_scheduler sch_out_buffer \
+  sch_out_arbiter
 
 # every proof runs its prove and cover tasks, then the harnesses run in Verilator on random inputs
 formal:

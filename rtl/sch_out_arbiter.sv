@@ -430,13 +430,17 @@ module sch_out_arbiter
     return (link > previous) ? link - previous - 1 : link + Links - previous - 1;
   endfunction
 
+  // The ready heads must lie within 64 consecutive sequence numbers. Pairwise distances below 64
+  // alone would still allow a cycle in the older-than relation.
+  logic [Links-1:0] heads_after;
+
   always_comb begin
-    heads_in_range = 1'b1;
-    winner_oldest  = 1'b1;
+    heads_after   = ready;
+    winner_oldest = 1'b1;
     for (int i = 0; i < Links; i++) begin
       for (int j = 0; j < Links; j++) begin
-        if (ready[i] && ready[j] && head_seq[i] - head_seq[j] == HalfRange) begin
-          heads_in_range = 1'b0;
+        if (ready[j] && head_seq[j] - head_seq[i] >= HalfRange) begin
+          heads_after[i] = 1'b0;
         end
         if (winner[i] && seen_q[j] && i != j) begin
           if (older(seen_seq_q[j], seen_seq_q[i])) begin
@@ -449,6 +453,8 @@ module sch_out_arbiter
       end
     end
   end
+
+  assign heads_in_range = ready == '0 || heads_after != '0;
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_hold |=> m_axis_tvalid_o);

@@ -65,6 +65,17 @@ module sch_random_formal;
       .seq_track_i(stim[184])
   );
 
+  sch_out_arbiter_formal u_out_arbiter (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .reserve_i     (stim[192]),
+      .reserve_link_i(stim[194:193]),
+      .next_accept_i (stim[195]),
+      .commit_i      (stim[196]),
+      .commit_link_i (stim[198:197]),
+      .tready_i      (stim[201])
+  );
+
   sch_event_builder_formal u_event_builder (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -86,6 +97,7 @@ module sch_random_formal;
   int unsigned buffer_hits = 0;
   int unsigned raw_hits = 0;
   int unsigned seq_hits = 0;
+  int unsigned pick_hits = 0;
   int unsigned take_hits = 0;
   int unsigned lost_hits = 0;
 
@@ -102,6 +114,7 @@ module sch_random_formal;
       buffer_hits <= buffer_hits + 32'(u_out_buffer.checking);
       raw_hits <= raw_hits + 32'(u_out_buffer.raw_checking);
       seq_hits <= seq_hits + 32'(u_out_buffer.seq_tracked_start);
+      pick_hits <= pick_hits + 32'(u_out_arbiter.advance && u_out_arbiter.pick_valid);
       take_hits <= take_hits + 32'(u_event_builder.take);
       lost_hits <= lost_hits + 32'(u_event_builder.take &&
                                    u_event_builder.event_desc.flags.window_lost);
@@ -132,9 +145,10 @@ module sch_random_formal;
       $display("scheduler grants %0d, longest wait of link 0 %0d", grant_hits, longest_wait);
       $display("output buffer tracked words %0d, raw words %0d, sequence numbers %0d", buffer_hits,
                raw_hits, seq_hits);
+      $display("output arbiter packets picked %0d", pick_hits);
       $display("event builder events taken %0d, window lost %0d", take_hits, lost_hits);
       if (fifo_hits[0] == 0 || fifo_hits[1] == 0 || fifo_hits[2] == 0 || queue_hits == 0 ||
-          grant_hits == 0 || buffer_hits == 0 || raw_hits == 0 || seq_hits == 0 || take_hits == 0 ||
+          grant_hits == 0 || buffer_hits == 0 || raw_hits == 0 || seq_hits == 0 || pick_hits == 0 || take_hits == 0 ||
           lost_hits == 0) begin
         $fatal(1, "a tracked check never fired");
       end
