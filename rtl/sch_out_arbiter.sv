@@ -52,7 +52,6 @@ module sch_out_arbiter
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned BeatW = SCH_RAW_WORDS_W + 1;
-  localparam int unsigned PacketLeftW = BeatW;
   localparam logic [SCH_SEQ_W-1:0] HalfRange = SCH_SEQ_W'(1 << (SCH_SEQ_W - 1));
 
   typedef struct packed {
@@ -204,10 +203,10 @@ module sch_out_arbiter
   logic out_empty;
   logic [OutCountW-1:0] out_count;
 
-  // Pick stage 1 registers, for every pair of links, whether the first beats the second: an older
-  // head wins, and heads of one accept go in round robin order from the link after cur_link.
-  // Waiting fragments span fewer than 64 accepts (16 queued accepts, 8 derandomizer events, two
-  // feeders and at most 16 fragments in a record FIFO), so the modular compare holds.
+  // Pick stage 1 registers which link of every pair beats the other. The older head wins, and heads
+  // of one accept go in round robin order from the link after cur_link. Waiting fragments span
+  // fewer than 64 accepts (16 queued, 8 in a derandomizer, two in the feeders and at most 16 in a
+  // record FIFO), so the modular compare holds.
   logic [Links-1:0] after_cur;
   logic [Links-1:0][Links-1:0] beats;
   logic [Links-1:0][Links-1:0] beats_q;
@@ -401,13 +400,13 @@ module sch_out_arbiter
   end
 
   // packet at the read stage, counted from its header
-  logic [PacketLeftW-1:0] words_left;
+  logic [BeatW-1:0] words_left;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       words_left <= '0;
     end else if (read_valid) begin
-      words_left <= read_header ? PacketLeftW'(FragWords - 1) + PacketLeftW'(read_hdr.raw_words) :
+      words_left <= read_header ? BeatW'(FragWords - 1) + BeatW'(read_hdr.raw_words) :
           words_left - 1'b1;
     end
   end
@@ -482,7 +481,7 @@ module sch_out_arbiter
       read_link
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_valid |-> read_last == (!read_header && words_left == PacketLeftW'(1)));
+      read_valid |-> read_last == (!read_header && words_left == BeatW'(1)));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start));
 
   // the pick
