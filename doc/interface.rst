@@ -502,21 +502,22 @@ at packet boundaries, and the fragments of one link leave in event order. A
 fragment can be sent once it is completed in the output buffer, which happens
 in the cycle in which the packer writes its header. Of the fragments that are
 complete and first in their link's buffer, the output sends the one of the
-oldest accept, in the order in which accepts enter the accept queue. Fragments of one accept go in round-robin order, starting from
-the link after the link of the previous packet (from link 0 after reset). A
-link whose fragment is not yet complete never holds back the others. When
-fragments are ready and TREADY is high, packets leave back to back with no
-idle cycle. TDATA and TLAST hold while TVALID is high and TREADY is low.
+oldest accept, in the order in which accepts enter the accept queue. Fragments
+of one accept go in round-robin order, starting from the link after the link
+of the previous packet (from link 0 after reset). A link whose fragment is not
+yet complete never holds back the others. When fragments are ready and TREADY
+is high, packets leave back to back with no idle cycle. TDATA and TLAST hold
+while TVALID is high and TREADY is low.
 
 The next packet is picked while the current one is read, so the order between
 links is fixed only for fragments completed early enough. A fragment completed
 at least two cycles before the transfer of the fourth word ahead of a
 packet's header is taken into account for that packet. A fragment completed
 later can leave after a fragment of a younger accept. In particular, when
-TREADY is held low, the packet already presented on TDATA leaves first once
-TREADY rises, and every fragment completed two or more cycles before the rise
-follows in accept order. When the output is idle, the header of a fragment
-completed in cycle n is valid on TDATA from cycle n + 6.
+TREADY is low from the first cycle in which a packet's header is valid, that
+packet leaves first once TREADY rises, and the fragments completed two or more
+cycles before the rise follow in accept order. When the output is idle, the
+header of a fragment completed in cycle n is valid on TDATA from cycle n + 6.
 
 Registers
 ---------
