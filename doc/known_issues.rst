@@ -36,10 +36,6 @@ weakness found by a test or by reading the design, with its reason.
        An event-ordered output with the same words gives 543. Serving the
        oldest complete event first would change the arbiter rule of the
        specification. The short run in ``make test`` measures 691.
-   * - Phase clamp arm not reached
-     - The arm of the phase clamp for t in the last 128 LSB below 2^23 in
-       ``sch_filter_phase.sv`` is not reached by any test (``make
-       coverage``). It needs a directed case.
    * - Synthesis and timing
      - ``make synth`` (ASAP7 at the default build, timed at the slow corner at
        320 MHz) has no completed run yet, so no cell count, macro count or

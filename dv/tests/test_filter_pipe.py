@@ -55,6 +55,23 @@ PHASE_LIMIT_NS = 0.1
 PHASE_RANGE_NS = 25.0
 AMPLITUDE_FLOOR = 50.0
 
+# With a_1 = 1300, b_1 = 10399, S_1 = 1023 and S_2 = 1, these b_2 put t the given number of LSB
+# below 2^23. From 128 down, rounding to 2^-8 ns carries tau past 2^15 - 1.
+PHASE_TOP_A = 1300
+PHASE_TOP_B = 10399
+PHASE_TOP_CASES = [(861, 129), (862, 128), (943, 64), (1023, 1)]
+FINE_TOP = 1 << 23
+
+
+def fine_phase(samples: list[int], window: int, coef: Coef, amp_min: int) -> int | None:
+    """t before its clamp, or None when the phase is invalid."""
+    u = sum(coef.a[i] * samples[i] for i in range(window))
+    v = sum(coef.b[i] * samples[i] for i in range(window))
+    if u <= 0 or u < (amp_min << 12):
+        return None
+    r1, n = reciprocal(u)
+    return (v * r1 + (1 << (n + 2))) >> (n + 3)
+
 
 def pack(fields) -> int:
     word = 0
@@ -260,6 +277,9 @@ class FilterBench:
             coef = self.coefficients(item.bank, item.link, item.channel)
             expected = reconstruct(item.samples, item.window, self.sample_width, coef, sent.amp_min)
             self.note_corners(expected, item.window)
+            fine = fine_phase(item.samples, item.window, coef, sent.amp_min)
+            if fine is not None and FINE_TOP - 128 <= fine < FINE_TOP:
+                self.reached.add("phase clamped by rounding")
             if record != pack_record(expected, item.channel) or raw_request != expected.raw_request:
                 seen, _ = unpack_record(record)
                 seen.raw_request = bool(raw_request)
@@ -476,6 +496,15 @@ def corner_cases(rng: np.random.Generator, sample_width: int, max_window: int, a
         coef = plain_coef(a=[0, 1], b=[0, b1])
         cases.append(Case(coef, samples_with(window, {1: 1}), window))
 
+    # phase clamped by rounding alone, and the last t below it
+    for b2, distance in PHASE_TOP_CASES:
+        window = some_window()
+        coef = plain_coef(a=[0, PHASE_TOP_A], b=[0, PHASE_TOP_B, b2])
+        samples = samples_with(window, {1: 1023, 2: 1})
+        fine = fine_phase(samples, window, coef, 0)
+        assert fine == FINE_TOP - distance, f"t is {fine}, the case needs 2^23 - {distance}"
+        cases.append(Case(coef, samples, window))
+
     # energy clamping at both signs
     for sign in (1, -1):
         for window in windows:
@@ -612,7 +641,7 @@ async def filter_corners(dut):
     wanted = set(FLAG_NAMES) | {f"window {window}" for window in range(5, bench.max_window + 1)}
     wanted |= {f"energy clamped {sign}" for sign in ("positive", "negative")}
     wanted |= {f"phase clamped {sign}" for sign in ("positive", "negative")}
-    wanted |= {"energy zero", "raw request True", "raw request False"}
+    wanted |= {"energy zero", "raw request True", "raw request False", "phase clamped by rounding"}
     assert wanted <= bench.reached, f"corners not reached: {sorted(wanted - bench.reached)}"
 
 
