@@ -216,9 +216,10 @@ causes clear. Because the score saturates at the limit and clears at the
 rejoin, the clean run alone decides when a link comes back.
 
 Clearing a link's enable clears its quarantine, causes, score, clean run and
-joining bit. The arrival delay can be written only while the link is disabled
-or quarantined (the write is refused with PSLVERR otherwise), so no window of
-a live link reaches rows written under another delay.
+joining bit. The arrival delay can be changed only while the link is disabled
+or quarantined and none of its events still waits for its window to be read
+(``LINK_CTRL`` below gives the rule), so no window reaches rows written under
+two delays.
 
 Accept queue and event building
 -------------------------------
@@ -579,9 +580,22 @@ Offset   Name            Access  Reset         Fields
 0x2C     RAW_DROPPED     RO      0             channels whose raw samples were dropped
 =======  ==============  ======  ============  ==================================================
 
-A write of ``LINK_CTRL`` that changes the arrival delay is refused unless the
-link is disabled or quarantined before the write. A write that enables a link
-and sets its delay at once is therefore allowed.
+A write of ``LINK_CTRL`` that changes the arrival delay has three more wait
+states than other transfers, so PREADY is high in its fifth access cycle. The
+write is refused, and writes no field, unless both of these hold:
+
+* the link is disabled or quarantined in each of the first four access cycles,
+* the link's builder has read the window of every accepted event whose live
+  mask includes the link.
+
+The window of an event that is not window-lost is read no earlier than the
+strobe that writes the row of its last crossing, and every window is read
+before the event's fragment from that link is sent. The write is therefore
+refused while such an event still waits for that strobe, and it is accepted at
+the latest once every fragment of those events has been sent. Between these two
+points the outcome is not specified. A disabled link is
+judged by the same rule, so a write that enables a link and sets its delay at
+once is allowed when the link was disabled and holds no such event.
 
 Counters
 ~~~~~~~~
@@ -615,7 +629,8 @@ Event ID jump                      synchronizer      header flag, counter, stick
 Raw credit or buffer exhausted     packer            raw dropped, flags, counter
 Store, load or window write to a   registers         PSLVERR, nothing written
 bank in use
-Delay write to an active link      registers         PSLVERR, nothing written
+Delay write to an active link, or  registers         PSLVERR, nothing written
+to one with windows still to read
 Amplitude below minimum or         filter pipeline   phase zero, phase-invalid flag, no correction,
 negative                                             energy keeps its sign
 =================================  ================  =================================================

@@ -10,13 +10,22 @@ weakness found by a test or by reading the design, with its reason.
 
    * - Issue
      - Reason
-   * - Delay write with queued events
-     - A quarantined link can still be live in queued events that were
-       accepted before the quarantine. A write of its arrival delay is
-       accepted, and the rows of those windows that are written after the
-       write use the new delay with no flag set. The registers should refuse
-       the write while the link's builder has queue entries to pass. Not yet
-       built.
+   * - Delay write to a disabled link with held events (``test_top_regs::test_delay_write_disabled``, failing, marked expected to fail)
+     - The registers refuse the write as the specification requires, but the
+       model still takes a delay change to any link that is not active, so the
+       test fails on the model's prediction of PSLVERR. The model must refuse
+       the change while an event whose live mask includes the link waits for
+       the strobe that writes its last row, and leave the outcome open from
+       that strobe until the link's fragment of the event has been sent.
+   * - Delay write meeting a rejoin
+     - A link quarantined by its score or a stuck run, with auto-rejoin set
+       and force quarantine clear, can rejoin in the cycle in which a delay
+       write is decided or in the next one, because the ingress sees the
+       write two cycles later. It then rejoins on a clean run counted under
+       the old delay, and windows of later accepts can hold rows written
+       under both delays. Setting force quarantine before the write avoids
+       it. Refusing the write while the link could rejoin within two cycles
+       would close it, which is a change of the register rule.
    * - Scheduler weights with few links (``test_top_health::test_scheduler_weights``, failing, marked expected to fail)
      - A link has at most one event in a feeder and is not served again until
        about W + C + 7 cycles after it was picked, so with four links on one

@@ -34,7 +34,8 @@ module sch_event_builder
 
     // busy
     input logic [3:0] busy_level_i,
-    output logic busy_o
+    output logic busy_o,
+    output logic events_o
 );
 
   localparam int unsigned MaxWindow = CFG.max_window;
@@ -128,6 +129,11 @@ module sch_event_builder
   logic [SCH_QPTR_W-1:0] queue_pending;
   logic [SCH_QPTR_W-1:0] occupancy;
   logic busy_q;
+
+  // queued or held events
+  logic [SCH_ACCEPT_DEPTH-1:0] entry_pending;
+  logic [SCH_ACCEPT_DEPTH-1:0] entry_live;
+  logic events_q;
 
   // Both candidate entries are looked up from flops, so the late advance only drives the final
   // select. Valid and contents are sampled at the same edge because a new entry and the write
@@ -360,6 +366,26 @@ module sch_event_builder
 
   assign busy_o = busy_q;
 
+  // queued or held events
+  always_comb begin
+    for (int i = 0; i < SCH_ACCEPT_DEPTH; i++) begin
+      logic [QueueIdxW-1:0] distance;
+      distance = QueueIdxW'(i) - rd_ptr_q[QueueIdxW-1:0];
+      entry_pending[i] = SCH_QPTR_W'(distance) < queue_pending;
+      entry_live[i] = queue_entry_i[i].live[LINK];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= 1'b0;
+    end else begin
+      events_q <= |(entry_pending & entry_live) || (slots_used != '0);
+    end
+  end
+
+  assign events_o = events_q;
+
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_gnt_i |-> ring_req_o.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -392,5 +418,9 @@ module sch_event_builder
   assert property (@(posedge clk_i) disable iff (!rst_ni) derand_req_i.pop |-> derand_req_i.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |=> !event_ready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) event_ready_o |-> complete_q[rd_idx]);
+
+  // an event being copied or offered is still counted as held
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q == Copy || event_ready_o |-> events_o);
 
 endmodule

@@ -45,6 +45,7 @@ module sch_regs
     input link_state_t [Links-1:0] link_state_i,
     input link_health_t [Links-1:0] link_health_i,
     input logic [Links-1:0] link_busy_i,
+    input logic [Links-1:0] link_events_i,
     input logic busy_i,
 
     // counter events
@@ -63,6 +64,7 @@ module sch_regs
   localparam logic [DataW-1:0] IdValue = 32'h5343_4844;
   localparam int unsigned WindowDefault = (CFG.max_window < 7) ? CFG.max_window : 7;
   localparam logic [SCH_WIN_W-1:0] WindowReset = SCH_WIN_W'(WindowDefault);
+  localparam int unsigned HoldCycles = 3;
 
   // global offsets
   localparam logic [SCH_APB_AW-1:0] AddrId = 12'h000;
@@ -106,7 +108,8 @@ module sch_regs
   typedef enum logic [1:0] {
     ApbIdle,
     ApbRespond,
-    ApbLoad
+    ApbLoad,
+    ApbHold
   } apb_state_e;
 
   typedef struct packed {
@@ -123,6 +126,7 @@ module sch_regs
   } sticky_t;
 
   apb_state_e state;
+  logic [1:0] hold_count;
   logic [DataW-1:0] rdata_q;
   logic error_q;
 
@@ -168,11 +172,34 @@ module sch_regs
     link_hit[link_index] = link_space;
   end
 
+  // link inactivity
+
+  // A delay change is decided in the fourth access cycle and needs the link inactive in all four.
+  // An accept samples the link state one cycle after it arrives and shows in link_events_i five
+  // cycles after it arrives, so every accept that the flag still misses saw the link inactive.
+  // The wait lets a write that follows a quarantine at once pass this check.
+  logic [Links-1:0][HoldCycles-1:0] inactive_q;
+  logic [Links-1:0] settled;
+
+  for (genvar l = 0; l < Links; l++) begin : g_inactive
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        inactive_q[l] <= '1;
+      end else begin
+        inactive_q[l] <= {inactive_q[l][HoldCycles-2:0], !link_state_i[l].active};
+      end
+    end
+
+    assign settled[l] = !link_state_i[l].active && (&inactive_q[l]);
+  end
+
   // addressed link
   link_ctrl_t sel_ctrl;
   link_health_t sel_health;
   link_state_t sel_state;
   logic sel_busy;
+  logic sel_settled;
+  logic sel_held;
   logic [DataW-1:0] sel_events;
   logic [DataW-1:0] sel_errors;
   logic [DataW-1:0] sel_busy_xings;
@@ -183,6 +210,8 @@ module sch_regs
     sel_health = '0;
     sel_state = '0;
     sel_busy = 1'b0;
+    sel_settled = 1'b0;
+    sel_held = 1'b0;
     sel_events = '0;
     sel_errors = '0;
     sel_busy_xings = '0;
@@ -192,6 +221,8 @@ module sch_regs
       sel_health = sel_health | (link_health_i[l] & {$bits(link_health_t) {link_hit[l]}});
       sel_state = sel_state | (link_state_i[l] & {$bits(link_state_t) {link_hit[l]}});
       sel_busy = sel_busy | (link_busy_i[l] & link_hit[l]);
+      sel_settled = sel_settled | (settled[l] & link_hit[l]);
+      sel_held = sel_held | (link_events_i[l] & link_hit[l]);
       sel_events = sel_events | (events_q[l] & {DataW{link_hit[l]}});
       sel_errors = sel_errors | (errors_q[l] & {DataW{link_hit[l]}});
       sel_busy_xings = sel_busy_xings | (busy_xings_q[l] & {DataW{link_hit[l]}});
@@ -201,6 +232,7 @@ module sch_regs
 
   // read data and access rules
   logic [DataW-1:0] read_data;
+  logic delay_change;
   logic mapped;
   logic writable;
   logic refused;
@@ -239,6 +271,9 @@ module sch_regs
       live[l] = link_state_i[l].active;
     end
   end
+
+  assign delay_change = pwrite_i && link_space && (link_word == WordLinkCtrl) &&
+                        (pwdata_i[11:8] != sel_ctrl.delay);
 
   always_comb begin
     read_data = '0;
@@ -327,8 +362,8 @@ module sch_regs
           read_data[2] = sel_ctrl.auto_rejoin;
           read_data[11:8] = sel_ctrl.delay;
           writable = 1'b1;
-          refused = (pwdata_i[11:8] != sel_ctrl.delay) && sel_ctrl.enable
-              && !sel_health.quarantined;
+          refused = delay_change &&
+              !((!sel_ctrl.enable || sel_health.quarantined) && sel_settled && !sel_held);
         end
         WordLinkHealth: begin
           read_data[7:0] = sel_ctrl.error_weight;
@@ -375,13 +410,15 @@ module sch_regs
   end
 
   // write strobes
+  logic decide;
   logic write_ok;
   logic error;
   logic clear_counters;
   sticky_t sticky_clear;
   sticky_t sticky_set;
 
-  assign write_ok = access && pwrite_i && mapped && writable && write_full && !refused;
+  assign decide = (access && !delay_change) || (state == ApbHold && hold_count == '0);
+  assign write_ok = decide && pwrite_i && mapped && writable && write_full && !refused;
   assign error = !mapped || (pwrite_i && !(writable && write_full && !refused));
   assign clear_counters = write_ok && (addr == AddrCtrl) && pwdata_i[1];
   assign sticky_clear = (write_ok && addr == AddrSticky) ? sticky_t'(pwdata_i[2:0]) : '0;
@@ -402,11 +439,20 @@ module sch_regs
     end else begin
       unique case (state)
         ApbIdle: begin
-          if (access) begin
+          if (access && delay_change) begin
+            state <= ApbHold;
+          end else if (access) begin
             rdata_q <= pwrite_i ? '0 : read_data;
             error_q <= error;
             state   <= (write_ok && addr == AddrCoefCmd && new_cmd.command == CmdLoad) ?
                 ApbLoad : ApbRespond;
+          end
+        end
+        ApbHold: begin
+          if (hold_count == '0) begin
+            rdata_q <= '0;
+            error_q <= error;
+            state   <= ApbRespond;
           end
         end
         ApbLoad: begin
@@ -417,6 +463,16 @@ module sch_regs
         ApbRespond: state <= ApbIdle;
         default: state <= ApbIdle;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_count <= '0;
+    end else if (access) begin
+      hold_count <= 2'(HoldCycles - 1);
+    end else if (state == ApbHold) begin
+      hold_count <= hold_count - 1'b1;
     end
   end
 
@@ -617,6 +673,7 @@ module sch_regs
   logic waiting;
   logic [SCH_APB_AW+SCH_APB_DW+4:0] request;
   logic [Links-1:0] unlocked;
+  logic [Links-1:0] held;
   logic cmd_bank_idle;
 
   assign waiting = psel_i && penable_i && !pready_o;
@@ -626,6 +683,7 @@ module sch_regs
   always_comb begin
     for (int l = 0; l < Links; l++) begin
       unlocked[l] = !link_ctrl_q[l].enable || link_health_i[l].quarantined;
+      held[l] = link_events_i[l] || !settled[l];
     end
   end
 
@@ -639,5 +697,7 @@ module sch_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap_arm_o |=> !swap_arm_o);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (delay_write_o & ~$past(unlocked)) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (delay_write_o & $past(held)) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state == ApbHold |-> delay_change);
 
 endmodule

@@ -81,6 +81,7 @@ module sch_top
   logic [Links-1:0] event_ready;
   sch_desc_t [Links-1:0] event_desc;
   logic [Links-1:0] link_busy;
+  logic [Links-1:0] link_events;
 
   // scheduling
   logic [Links-1:0][SCH_REC_AW:0] rec_free;
@@ -163,6 +164,7 @@ module sch_top
       .link_state_i     (link_state),
       .link_health_i    (link_health),
       .link_busy_i      (link_busy),
+      .link_events_i    (link_events),
       .busy_i           (busy_o),
       .xing_tick_i      (xing_tick),
       .global_count_i   (global_count),
@@ -275,7 +277,8 @@ module sch_top
         .event_ready_o  (event_ready[l]),
         .event_desc_o   (event_desc[l]),
         .busy_level_i   (gctrl.link_busy_level),
-        .busy_o         (link_busy[l])
+        .busy_o         (link_busy[l]),
+        .events_o       (link_events[l])
     );
   end
 

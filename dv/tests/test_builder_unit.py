@@ -22,6 +22,7 @@ ACCEPT_FIELDS = [
     ("start", 16),
     ("window", 4),
     ("bank", 1),
+    ("seq", 7),
     ("live", 16),
     ("evid_jump", 1),
     ("accepts_lost", 1),
@@ -32,6 +33,7 @@ DESC_FIELDS = [
     ("bcid", 12),
     ("window", 4),
     ("bank", 1),
+    ("seq", 7),
     ("live", 16),
     ("flags", 8),
 ]
@@ -118,6 +120,8 @@ class Bench:
             "busy_cycles": 0,
             "rows_read": 0,
             "denied": 0,
+            "held_in_queue_only": 0,
+            "others_queued_only": 0,
         }
         self.clear()
 
@@ -165,6 +169,7 @@ class Bench:
             "start": start % XING_MOD,
             "window": rng.randrange(5, 10),
             "bank": rng.getrandbits(1),
+            "seq": rng.getrandbits(7),
             "live": live,
             "evid_jump": int(rng.random() < 0.1),
             "accepts_lost": int(rng.random() < 0.1),
@@ -173,6 +178,10 @@ class Bench:
 
     def queued(self):
         return (self.wr_ptr - self.rd_ptr) % PTR_MOD
+
+    def live_queued(self):
+        pending = ((self.rd_ptr + offset) % PTR_MOD for offset in range(self.queued()))
+        return any(self.entries[ptr]["live"] >> self.link & 1 for ptr in pending)
 
     def drive_queue(self, push=True):
         if push and self.queued() < QUEUE_DEPTH and self.rng.random() < self.push_rate:
@@ -229,7 +238,7 @@ class Bench:
                 data, status = self.ring.row((entry["start"] + row) % XING_MOD)
                 rows.append(data)
                 flags |= status
-        desc = {name: entry[name] for name in ("evid", "bcid", "window", "bank", "live")}
+        desc = {name: entry[name] for name in ("evid", "bcid", "window", "bank", "seq", "live")}
         desc["flags"] = flags
         return {"desc": desc, "rows": rows}
 
@@ -326,6 +335,11 @@ class Bench:
                 f"busy {busy} at occupancy {self.prev['occupancy']}"
             )
             self.stats["busy_cycles"] += busy
+            held = int(dut.events_o.value)
+            assert held == int(self.prev["held"]), (
+                f"events_o {held} with live entries queued {self.prev['live_queued']} "
+                f"and {self.prev['slots']} slots in use"
+            )
             self.check_read_side()
             if self.prev["write"]:
                 self.ring.write_next()
@@ -342,6 +356,12 @@ class Bench:
         expired = self.drive_queue()
         occupancy = self.queued() + self.committed - self.popped
         assert 0 <= self.committed - self.popped <= SLOTS
+        slots = self.committed - self.popped
+        live_queued = self.live_queued()
+        if live_queued and not slots:
+            self.stats["held_in_queue_only"] += 1
+        if self.queued() and not live_queued and not slots:
+            self.stats["others_queued_only"] += 1
         self.drive_feeder()
 
         # the grant answers the request of this cycle
@@ -363,6 +383,9 @@ class Bench:
             "expired": expired,
             "queued": self.queued(),
             "occupancy": occupancy,
+            "held": live_queued or slots > 0,
+            "live_queued": live_queued,
+            "slots": slots,
             "busy_level": self.busy_level,
             "write": write,
         }
@@ -379,6 +402,7 @@ class Bench:
         for _ in range(cycles):
             await FallingEdge(dut.clk_i)
             assert int(dut.busy_o.value) == 1, "busy low in reset"
+            assert int(dut.events_o.value) == 0, "events held in reset"
             assert int(dut.event_ready_o.value) == 0, "event ready in reset"
             assert (int(dut.ring_req_o.value) >> 9) & 1 == 0, "ring request in reset"
 

@@ -1,4 +1,5 @@
 import cocotb
+import pytest
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from model.rod_model import (
@@ -19,8 +20,10 @@ from model.rod_model import (
     REG_SWAP_EVID,
     REG_TIMING_ERRORS,
     BuildConfig,
+    Header,
     staging_from_coef,
 )
+from tb.apb_driver import ApbTransfer
 from tb.bench import Bench, Scenario, random_coef
 from tb.runner import TB_TOP, run
 
@@ -466,6 +469,182 @@ async def reset_in_traffic(dut):
     bench.finish(minimum_fragments=bench.config.links * 10)
 
 
+# delay writes and the events that a link still holds
+STROBE_PERIOD = 8
+LEAD = 48
+HOLD_FOREVER = 1 << 40
+
+
+class Headers:
+    """Headers of every fragment that the DAQ monitor takes, by event, passed on to the model."""
+
+    def __init__(self, bench: Bench):
+        self.bench = bench
+        self.by_event = {}
+        bench.daq.on_fragment = self.take
+
+    def take(self, words, edge):
+        header = Header.unpack(words[0])
+        self.by_event.setdefault((header.evid, header.bcid), []).append(header)
+        self.bench.on_fragment(words, edge)
+
+    def live_masks(self, evid: int, target: int) -> set:
+        headers = self.by_event.get((evid, self.bench.timing.bcid_of(target)), [])
+        return {header.live for header in headers}
+
+
+def plan_accept_at(bench: Bench, edge: int, back: int) -> tuple[int, int]:
+    """Request an accept that the timing driver issues at the given edge; returns its crossing and the crossing it names."""
+    timing = bench.timing
+    distance = edge - timing.strobe_cycle
+    crossing = timing.crossing + distance // STROBE_PERIOD
+    timing.request(crossing, target=crossing - back, offset=distance % STROBE_PERIOD, force=True)
+    return crossing, crossing - back
+
+
+async def idle_apb(bench: Bench):
+    await settle(bench)
+    while bench.apb.busy:
+        await settle(bench)
+
+
+async def quiet(bench: Bench, crossings: int = 4):
+    await bench.drain()
+    await bench.run_until_crossing(bench.timing.crossing + crossings)
+
+
+async def delay_write_held_events(dut, seed: int, disable: bool):
+    """Delay writes are refused while the link holds events, and taken once they have left."""
+    bench = Bench(dut, Scenario(seed=seed, crossings=1400))
+    await bench.bring_up()
+    timing = bench.timing
+    link = 5
+    delay = bench.delays[link]
+    other = delay + 2
+    address = link_register(link, REG_LINK_CTRL)
+
+    # the stream stops, and the output, derandomizer and queue of every link fill up
+    bench.daq.hold(bench.edge, HOLD_FOREVER)
+    first = bench.plan_from()
+    for crossing in range(first, first + 40, 2):
+        timing.request(crossing)
+    bench.plan_pulses()
+    await bench.run_until_crossing(first + 44)
+    for _ in range(12):
+        if int(dut.link_busy_o.value) >> link & 1:
+            break
+        crossing = timing.crossing + 1
+        timing.request(crossing, target=crossing - bench.scenario.latency, force=True)
+        await bench.run_until_crossing(crossing + 2)
+    else:
+        bench.error(f"link {link} never became busy with the stream stopped")
+
+    # The last accept names the crossing before its own, so rows of its window are written after
+    # the delay write. Those rows would take the new delay if the write were taken.
+    last = timing.crossing + 2
+    timing.request(last, target=last - 1, offset=0, force=True)
+    await bench.run_until_crossing(last)
+    if disable:
+        await expect_write(bench, address, 0x4 | (delay << 8), False, "LINK_CTRL disable with held events")
+        await bench.run_until_crossing(timing.crossing + 4)
+        await expect_write(bench, address, 0x4 | (other << 8), True, "LINK_CTRL delay change on a disabled link with held events")
+        await expect_write(bench, address, 0x5 | (other << 8), True, "LINK_CTRL enable and delay change with held events")
+        await expect_read(bench, address, 0x4 | (delay << 8), "LINK_CTRL after refused writes to a disabled link")
+    else:
+        await expect_write(bench, address, 0x3 | (delay << 8), False, "LINK_CTRL force quarantine")
+        await expect_write(bench, address, 0x3 | (other << 8), True, "LINK_CTRL delay change on a quarantined link with held events")
+        await expect_read(bench, address, 0x3 | (delay << 8), "LINK_CTRL after a refused delay change")
+
+    # once every fragment has left, the delay changes, and an enable may change it back
+    bench.daq.holds.clear()
+    await bench.drain()
+    await expect_write(bench, address, 0x4 | (other << 8), False, "LINK_CTRL disable and delay change on a drained link")
+    await expect_read(bench, address, 0x4 | (other << 8), "LINK_CTRL after a delay change")
+    await expect_write(bench, address, 0x5 | (delay << 8), False, "LINK_CTRL enable with the link's own delay")
+
+    restart = bench.plan_from()
+    timing.plan_poisson(1.0, restart, restart + 300)
+    bench.plan_pulses()
+    await bench.run_until_crossing(restart + 320)
+    await bench.drain()
+    bench.finish(minimum_fragments=bench.config.links * 20)
+
+
+async def delay_write_meets_accept(dut, seed: int):
+    """A force quarantine and a delay change back to back, with an accept placed around them.
+
+    The accept names the crossing before its own, so its window is still being written when the
+    delay write is decided. The write must be refused exactly when the accept includes the link.
+    """
+    bench = Bench(dut, Scenario(seed=seed, crossings=2600))
+    headers = Headers(bench)
+    await bench.bring_up()
+    timing = bench.timing
+    link = 2
+    delay = bench.delays[link]
+    other = delay + 3
+    address = link_register(link, REG_LINK_CTRL)
+    await bench.run_until_crossing(bench.plan_from())
+
+    outcomes = []
+    for shift in range(-8, 11):
+        await quiet(bench)
+        await idle_apb(bench)
+        setup = bench.edge + LEAD
+        crossing, target = plan_accept_at(bench, setup + shift, back=1)
+        while bench.edge < setup - 1:
+            await settle(bench)
+        force = ApbTransfer(True, address, 0x3 | (delay << 8), 0xF)
+        change = ApbTransfer(True, address, 0x3 | (other << 8), 0xF)
+        bench.apb.queue.extend([force, change])
+        await change.done.wait()
+        await bench.run_until_crossing(crossing + 1)
+        issued = [(cycle, evid) for cycle, request, evid in timing.issued if request.crossing == crossing]
+        if len(issued) != 1 or issued[0][0] != setup + shift:
+            bench.error(f"shift {shift}: the accept planned for edge {setup + shift} was issued as {issued}")
+            continue
+        await quiet(bench)
+
+        masks = headers.live_masks(issued[0][1], target)
+        included = {mask >> link & 1 for mask in masks}
+        if force.error or len(included) != 1:
+            bench.error(f"shift {shift}: force quarantine PSLVERR={int(force.error)}, live bits of link {link} {sorted(included)}")
+            continue
+        included = bool(included.pop())
+        outcomes.append((shift, included, change.error))
+        if change.error != included:
+            bench.error(f"shift {shift}: the accept {'includes' if included else 'leaves out'} link {link} and the delay write answered PSLVERR={int(change.error)}")
+
+        # back to the link's own delay, enabled and joined
+        written = delay if change.error else other
+        await expect_write(bench, address, 0x4 | (written << 8), False, f"shift {shift}: LINK_CTRL disable")
+        await expect_write(bench, address, 0x5 | (delay << 8), False, f"shift {shift}: LINK_CTRL enable")
+        await bench.run_until_crossing(timing.crossing + 12)
+
+    dut._log.info("shift, accept includes the link, write refused: " + ", ".join(f"{s} {int(i)} {int(r)}" for s, i, r in outcomes))
+    if not any(included for _, included, _ in outcomes) or all(included for _, included, _ in outcomes):
+        bench.error("the accepts did not straddle the quarantine, so the sweep tested one side only")
+    bench.finish(minimum_fragments=bench.config.links * 15)
+
+
+@cocotb.test()
+async def delay_write_quarantined(dut):
+    """A delay write to a force-quarantined link that holds events behind a stopped stream."""
+    await delay_write_held_events(dut, 137, disable=False)
+
+
+@cocotb.test()
+async def delay_write_disabled(dut):
+    """Delay writes to a disabled link that holds events behind a stopped stream."""
+    await delay_write_held_events(dut, 149, disable=True)
+
+
+@cocotb.test()
+async def delay_write_accept_race(dut):
+    """Delay writes right after a force quarantine, with an accept from eight cycles before to ten after it."""
+    await delay_write_meets_accept(dut, 139)
+
+
 def run_regs(config: BuildConfig, testcase: str, seed: int):
     run(
         "test_top_regs",
@@ -487,3 +666,16 @@ def test_register_map_smallest():
 
 def test_reset_in_traffic():
     run_regs(DEFAULT, "reset_in_traffic", 83)
+
+
+def test_delay_write_quarantined():
+    run_regs(DEFAULT, "delay_write_quarantined", 137)
+
+
+@pytest.mark.xfail(strict=True, reason="the model takes a delay write to a disabled link that still holds events")
+def test_delay_write_disabled():
+    run_regs(DEFAULT, "delay_write_disabled", 149)
+
+
+def test_delay_write_accept_race():
+    run_regs(DEFAULT, "delay_write_accept_race", 139)
