@@ -56,7 +56,8 @@ module sch_event_builder_dut_formal
       .event_ready_o  (event_ready_o),
       .event_desc_o   (event_desc_o),
       .busy_level_i   (busy_level_i),
-      .busy_o         (busy_o)
+      .busy_o         (busy_o),
+      .events_o       ()
   );
 
   // internal state for the proof
