@@ -46,7 +46,7 @@ bind sch_regs sch_regs_cover u_regs_cover (
     .coef_store    (write_ok && addr == AddrCoefCmd && new_cmd.command == CmdStore),
     .coef_bank_idle(sync_status_i.bank_idle[new_cmd.bank]),
     .enable        (gctrl_q.enable),
-    .delay_refused (access && pwrite_i && link_space && link_word == WordLinkCtrl && refused),
+    .delay_refused (decide && pwrite_i && link_space && link_word == WordLinkCtrl && refused),
     .count_clear   (clear_counters),
     .count_step    (global_count_i != '0 || link_errored_i != '0 || commit_valid_i != '0),
     .sticky_meet   ((sticky_set & sticky_clear) != '0)
