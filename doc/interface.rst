@@ -593,9 +593,9 @@ strobe that writes the row of its last crossing, and every window is read
 before the event's fragment from that link is sent. The write is therefore
 refused while such an event still waits for that strobe, and it is accepted at
 the latest once every fragment of those events has been sent. Between these two
-points the outcome is not specified. A disabled link is
-judged by the same rule, so a write that enables a link and sets its delay at
-once is allowed when the link was disabled and holds no such event.
+points the outcome is not specified. A disabled link is judged by the same
+rule, so a write that enables a link and sets its delay at once is allowed when
+the link was disabled and holds no such event.
 
 Counters
 ~~~~~~~~
