@@ -1015,12 +1015,8 @@ class RodModel:
         if kind == "ro" or strobe != 0xF:
             return True
         if link is not None:
-            if offset == REG_LINK_CTRL:
-                state = self.links[link]
-                if (data >> 8) & 0xF != state.delay:
-                    if self.edge <= state.uncertain_until:
-                        return None
-                    return state.active
+            if offset == REG_LINK_CTRL and (data >> 8) & 0xF != self.links[link].delay:
+                return self.delay_write_refused(link)
             return False
         if offset in REG_BANK_WINDOW:
             window = data & 0xF
@@ -1035,6 +1031,25 @@ class RodModel:
                 return True
             return self.negate(self.bank_idle((data >> 4) & 1))
         return False
+
+    # A delay write waits until the link is inactive and its builder has read the window of every
+    # event that it is live in. The read is certain to be pending while the window's last row is
+    # unwritten, or while the event sits behind more events than the derandomizer and the record
+    # FIFO reservations hold, and certain to be done once every fragment has left.
+    def delay_write_refused(self, index: int):
+        link = self.links[index]
+        active = None if self.edge <= link.uncertain_until else link.active
+        waiting = [
+            event for event in self.pending[index] if event.live[index] is not False and event.queued is not False
+        ]
+        if not waiting:
+            return active
+        certain = [event for event in waiting if event.live[index] is True and event.queued is True]
+        capacity = self.link_capacity()
+        for position, event in enumerate(certain):
+            if position >= capacity or not self.window_written(event, index):
+                return True
+        return tri_or(active, None)
 
     @staticmethod
     def negate(value):

@@ -326,3 +326,61 @@ def test_register_rules():
     assert model.predict_error(True, REG_COEF_CMD, 2 | (1 << 4), 0xF) is True
     assert model.predict_read(0x000) == ({0x53434844}, 0xFFFFFFFF)
     assert model.predict_read(0x004) == ({4 | (6 << 8) | (5 << 12) | (10 << 16) | (1 << 20)}, 0xFFFFFFFF)
+
+
+def unit_fragment(link, evid, bcid, window):
+    # fragment of the unit filter for a window of RAMP values, every channel above threshold
+    records = []
+    stream = 0
+    for channel in range(6):
+        samples = [value + 10 * link + channel for value in window]
+        quality = sum((sample - samples[0]) ** 2 for sample in samples)
+        records.append(record(16 * samples[0], 0, quality, 1 << 6, channel))
+        for index, value in enumerate(samples):
+            stream |= value << (10 * (5 * channel + index))
+    words = [header_word(link, 5, 6, 0, 0, evid, bcid, 0x3F, 3, 0xF)]
+    words += [records[0] | (records[1] << 64), records[2] | (records[3] << 64), records[4] | (records[5] << 64)]
+    return words + [(stream >> (128 * word)) & ((1 << 128) - 1) for word in range(3)]
+
+
+def write_between_strobes(driver, address, data):
+    # the driver's write takes an edge, which would make the next strobe irregular
+    error = driver.write(address, data)
+    driver.edge -= 1
+    return error
+
+
+def test_delay_write_waits_for_the_builder():
+    driver = started_driver()
+    model = driver.model
+    control = LINK_BASE + 0x40 + REG_LINK_CTRL
+    for _ in range(40):
+        driver.crossing_step(ramp_samples)
+
+    # an accept of the current crossing leaves its last row unwritten for two more crossings
+    target = driver.crossing
+    driver.crossing_step(ramp_samples, accept=(driver.bcid_of(target), driver.evid))
+    assert write_between_strobes(driver, control, 0x7) is False
+    driver.crossing_step(ramp_samples)
+    assert model.links[1].quarantined
+    assert write_between_strobes(driver, control, 0x107) is True
+    assert model.links[1].delay == 0
+
+    # with the rows written the builder may or may not have read them
+    for _ in range(4):
+        driver.crossing_step(ramp_samples)
+    assert write_between_strobes(driver, control, 0x107) is None
+
+    # once the fragment has left the write is accepted, and it restarts the clean run
+    window = [RAMP[crossing % 5] for crossing in range(target - 2, target + 3)]
+    words = unit_fragment(1, 0x123456, driver.bcid_of(target), window)
+    assert model.check_fragment(words, driver.edge), model.errors
+    assert write_between_strobes(driver, control, 0x107) is False
+    assert model.links[1].delay == 1 and model.links[1].clean_run == 0
+
+    # a disabled link that is still live in a queued event refuses as well
+    driver.delays[1] = 1
+    driver.crossing_step(ramp_samples, accept=(driver.bcid_of(driver.crossing), driver.evid + 1))
+    assert write_between_strobes(driver, LINK_BASE + 0x80 + REG_LINK_CTRL, 0x4) is False
+    assert write_between_strobes(driver, LINK_BASE + 0x80 + REG_LINK_CTRL, 0x304) is True
+    assert not model.errors
