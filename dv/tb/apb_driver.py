@@ -34,10 +34,14 @@ class ApbDriver:
         return transfer.error
 
     async def read(self, address: int) -> tuple[int, bool]:
+        transfer = await self.read_transfer(address)
+        return transfer.read_data, transfer.error
+
+    async def read_transfer(self, address: int) -> ApbTransfer:
         transfer = ApbTransfer(False, address)
         self.queue.append(transfer)
         await transfer.done.wait()
-        return transfer.read_data, transfer.error
+        return transfer
 
     @property
     def busy(self) -> bool:
