@@ -25,12 +25,9 @@ def link_register(link: int, offset: int) -> int:
     return LINK_BASE + LINK_STRIDE * link + offset
 
 
-def set_thresholds(bench: Bench, threshold: int, links=None):
-    for (link, channel), coef in bench.coefs[0].items():
-        if links is None or link in links:
-            coef.threshold = threshold
-    for (link, channel), coef in bench.coefs[1].items():
-        if links is None or link in links:
+def set_thresholds(bench: Bench, threshold: int):
+    for bank in bench.coefs:
+        for coef in bank.values():
             coef.threshold = threshold
 
 
