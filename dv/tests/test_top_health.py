@@ -737,7 +737,7 @@ async def busy_levels(dut):
 
     # accepts name their own crossing, whose row link 2 writes 16 crossings later
     first = bench.plan_from()
-    phase = 160
+    phase = 240
     for index in range(0, phase - 40, 2):
         timing.request(first + index, target=first + index)
         timing.request(first + phase + index, target=first + phase + index)
