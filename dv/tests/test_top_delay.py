@@ -161,7 +161,10 @@ async def lower_delay_skips_rows(dut):
     await bench.drain()
     await bench.check_registers()
 
-    judged = 0
+    rewritten = [crossing for crossing in skipped if crossing in model.links[link].rows]
+    if rewritten:
+        bench.error(f"rows of crossings {rewritten} were written, so the lowered delay skipped no slot")
+    judged = spans = 0
     for event in model.events:
         if event.queued is not True or not now + 100 <= event.crossing < now + 100 + len(spanning) + len(edge_cases):
             continue
@@ -170,6 +173,7 @@ async def lower_delay_skips_rows(dut):
         headers = bench.headers_of(event)
         bits = {header.live >> link & 1 for header in headers.values()}
         over_skipped = any(crossing in window for crossing in skipped)
+        spans += over_skipped
         if over_skipped and expected:
             bench.error(f"{event.describe()}: window {event.start} covers a skipped slot but starts at or after S")
         if (link in headers) != expected or bits != {int(expected)} or event.live[link] is not expected:
@@ -178,6 +182,8 @@ async def lower_delay_skips_rows(dut):
                 f"live bits {sorted(bits)}, model {event.live[link]}, expected {expected}"
             )
         judged += 1
+    if spans != len(spanning):
+        bench.error(f"{spans} windows covered the skipped slots, the test planned {len(spanning)}")
     if judged != len(spanning) + len(edge_cases):
         bench.error(f"{judged} of the {len(spanning) + len(edge_cases)} directed accepts were judged")
     bench.finish(minimum_fragments=bench.config.links * 20)
