@@ -73,3 +73,25 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	TMPDIR=/tmp $(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
+
+# each unit as its own top at the default configuration
+SYNTH_UNITS := sch_trigger_sync sch_link_ingress sch_event_builder sch_scheduler sch_feeder \
+               sch_filter_pipe sch_coef_store sch_packer sch_out_arbiter sch_regs
+UNIT_DIR := build/synth-units
+UNIT_FLOW = $(MAKE) -C $(UNIT_DIR)/$* -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$*
+
+# every unit is run even when another fails, and any failure fails the target
+.PHONY: synth-units
+synth-units:
+	$(MAKE) -k $(addprefix synth-unit-,$(SYNTH_UNITS)); status=$$?; \
+	for unit in $(SYNTH_UNITS); do \
+	  grep -H "^worst slack" $(UNIT_DIR)/$$unit/logs/asap7/sch/base/timing.log || \
+	    echo "$$unit: no timing result"; \
+	done; \
+	exit $$status
+
+synth-unit-%:
+	mkdir -p $(UNIT_DIR)/$*
+	TMPDIR=/tmp $(UNIT_FLOW) synth
+	$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
