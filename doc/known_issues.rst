@@ -41,9 +41,11 @@ weakness found by a test or by reading the design, with its reason.
        ``sch_filter_phase.sv`` is not reached by any test (``make
        coverage``). It needs a directed case.
    * - Synthesis and timing
-     - ``make synth`` (ASAP7 at the default build, timed at the slow corner at
-       320 MHz) has no completed run yet, so no cell count, macro count or
-       slack is reported and no path has been fixed.
+     - ``make synth`` meets setup at the slow corner at 320 MHz before
+       placement, with +188 ps. The worst paths start at the crossing tick
+       register, whose net has 111 loads and no buffer tree yet. Hold, wire
+       load and clock skew are checked only in the layout, which is not built
+       yet.
    * - Place and route
      - ``make pnr`` and the gate-level simulation of the synthesized netlist
        are not built yet.

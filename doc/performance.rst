@@ -224,3 +224,104 @@ In the short isolation runs the largest change of another link's latency is
 14.4% (the 99th percentile of link 10), and the largest departure from an
 equal share is 0.85% in words. The rate test fails in ``make test`` as it does
 in ``make rate``.
+
+Synthesis and timing
+--------------------
+
+The block is synthesized at the default build (16 links, 12 channels, maximum
+window 9, 10-bit samples, two pipelines, record and raw FIFOs of 64 words) by
+Yosys with its slang front end in the stock OpenROAD flow for ASAP7. The RAM
+wrappers are built with ``SCH_ASAP7_MACROS`` defined, so they instantiate the
+platform's macros, which synthesis sees as black boxes from their Liberty
+files. OpenSTA then checks setup at the slow corner against the 3.125 ns clock
+of ``syn/constraint.sdc``, with inputs and outputs constrained at 20% of the
+period. Before placement the clock is ideal, nets carry no wire load and no
+buffer has been inserted for fanout, so every slack below is an estimate. Only
+data pins are timed, because the reset net is not yet buffered.
+
+``make synth`` synthesizes and times the whole block. It takes 18 minutes on
+eight shared cores, 15 of them in Yosys. ``make synth-units`` synthesizes each unit
+as its own top at the default configuration and times it with the same
+constraints, which puts a unit's ports at 20% of the period from a register.
+The ten units take 14 minutes with two jobs, of which the filter pipeline takes
+six and every other unit less than two.
+
+Full build
+~~~~~~~~~~
+
+=======================  ===========
+Figure (``make synth``)  Result
+=======================  ===========
+Standard cells           728,992
+Flops                    68,231
+Macros                   148
+Standard cell area       91,918 um^2
+Macro area               96,875 um^2
+Worst setup slack        +188.1 ps
+Total negative slack     0 ps
+=======================  ===========
+
+Every array over 4,096 bits is held in macros, as listed below. No other
+register array reaches that size. The largest are the descriptor store of each
+derandomizer (568 bits) and the sample tags carried down each filter pipeline
+(3,613 bits over 29 stages).
+
+=====================  =========  =========================================  =======  ==========================
+Array                  Words      Macros                                     Count    Use of the macros
+=====================  =========  =========================================  =======  ==========================
+Ring                   512 x 123  ``fakeram_256x128``                        32       all words, 123 of 128 bits
+Derandomizer           72 x 120   ``fakeregfile_128x64``                     32       72 of 128 words
+Coefficients a, b      192 x 288  ``fakeram7_256x256``, ``fakeram7_256x32``  4 and 4  192 of 256 words
+Coefficients g, h      192 x 288  ``fakeram7_256x256``, ``fakeram7_256x32``  4 and 4  192 of 256 words
+k1, k2, calib, thresh  192 x 64   ``fakeram_256x64``                         4        192 of 256 words
+Record and raw FIFOs   64 x 128   ``fakeregfile_64x64``                      64       all words and bits
+=====================  =========  =========================================  =======  ==========================
+
+Each link has one ring, one derandomizer and one record and one raw FIFO. Each
+pipeline has its own copy of both coefficient banks, so every coefficient array
+appears four times. Note that each wrapper keeps its last read word in flops,
+because the macro output is undefined after a write or an idle cycle, where
+the behavioral model holds it. These hold registers take 10,544 flops, 15% of
+the total.
+
+Worst path of each unit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row gives the worst path ending in the unit in the full build, the
+largest fanout on that path, its start and its logic depth. The next column is
+the worst slack in the unit once the paths through nets of more than 64 loads
+are set aside, which ``make synth`` reports after every other figure. The last
+column is the worst slack of the unit synthesized alone. All slacks are in
+picoseconds.
+
+=================  ==========  ======  ========================  =====  ============  =======
+Unit               Full build  Fanout  Start of the worst path   Depth  No wide nets  Alone
+=================  ==========  ======  ========================  =====  ============  =======
+Trigger sync       +1,199      111     crossing tick register    4      +2,058        +1,986
+Accept queue       +1,959      97      crossing counter          14     +2,128        +2,081
+Link ingress       +659        111     crossing tick register    13     +2,050        +1,656
+Event builder      +711        111     crossing tick register    14     +2,167        +1,458
+Scheduler          +2,132      10      feeder channel count      25     +2,132        +1,749
+Feeder             +2,652      9       derandomizer read data    8      +2,652        +2,203
+Filter pipeline    +1,855      10      coefficient g and h read  33     +1,855        +1,549
+Coefficient store  +2,457      16      register command          4      +2,457        +1,926
+Packer             +1,933      14      record queue pointer      26     +1,933        +1,788
+Output arbiter     +188        111     crossing tick register    26     +1,815        +1,302
+Registers          +545        111     crossing tick register    12     +1,797        +1,796
+=================  ==========  ======  ========================  =====  ============  =======
+
+Within the filter pipeline the multiply stages are the slowest. The
+coefficient reads into the g and h products of the quality factor have
++1,855 ps, the a and b products of the amplitude sums +1,877 ps, the k1
+products of the correction +1,898 ps and the reciprocal +2,165 ps. The event
+builder's head decision, from the ring's written crossing to the queue read
+pointer, has +2,167 ps.
+
+Setup is met everywhere, and no path has been changed for timing. Every path
+with less than +1,797 ps passes one of two nets in the trigger synchronizer
+that have no buffer tree yet. The crossing tick reaches 111 loads through a
+single inverter, which alone takes 1.4 ns, and a crossing counter bit reaches
+97 loads. Without them the worst path is an APB address into the link control
+registers. Both nets must be buffered in the layout and their paths timed again
+after placement. Hold, wire load and clock skew are not part of any figure
+yet.

@@ -41,6 +41,13 @@ foreach inst [$block getInsts] {
 require [expr {$cells > 0}] "standard cells"
 require [expr {$flops > 0}] "flops"
 
+# a register off the clock would drop out of every report below
+set unclocked [expr {[llength [all_registers -cells]] - [llength [all_registers -cells -clock clk]]}]
+if {$unclocked != 0} {
+  puts "error: $unclocked registers are not clocked by clk"
+  exit 1
+}
+
 puts "standard cells: $cells"
 puts "flops: $flops"
 if {[dict size $macros] == 0} {
@@ -71,33 +78,65 @@ proc module_of {pin_name} {
   return [regsub -all {\[[0-9]+\]} [join [lrange $parts 0 end-2] /] {}]
 }
 
-set path_ends [find_timing_paths -path_delay max -corner WC -group_path_count 1000000 \
-                 -endpoint_path_count 1 -sort_by_slack]
-require [expr {[llength $path_ends] > 0}] "timed endpoint"
+# Nets are not buffered before placement, so the largest fanout on each path is shown with it,
+# and the drivers of nets above the limit are returned.
+proc report_modules {title fanout_limit} {
+  set path_ends [find_timing_paths -path_delay max -corner WC -group_path_count 1000000 \
+                   -endpoint_path_count 1 -sort_by_slack]
+  require [expr {[llength $path_ends] > 0}] "timed endpoint"
 
-set worst [dict create]
-foreach path_end $path_ends {
-  set end_pin [get_full_name [[$path_end vertex] pin]]
-  set module [module_of $end_pin]
-  if {![dict exists $worst $module]} {
-    dict set worst $module $path_end
-  }
-}
-
-puts "worst path of each module"
-puts [format "%-44s %-44s %-44s %9s %5s" module start end slack depth]
-foreach module [lsort [dict keys $worst]] {
-  set path_end [dict get $worst $module]
-  set path [$path_end path]
-  set start_pin [[$path start_path] pin]
-  set depth 0
-  foreach pin [$path pins] {
-    if {[get_property $pin direction] eq "output" && $pin ne $start_pin} {
-      incr depth
+  set worst [dict create]
+  foreach path_end $path_ends {
+    set module [module_of [get_full_name [[$path_end vertex] pin]]]
+    if {![dict exists $worst $module]} {
+      dict set worst $module $path_end
     }
   }
-  puts [format "%-44s %-44s %-44s %9s %5d" $module [get_full_name $start_pin] \
-          [get_full_name [[$path_end vertex] pin]] [ps [$path_end slack]] $depth]
+
+  set wide_drivers {}
+  puts $title
+  puts [format "%-44s %-44s %-44s %9s %5s %6s" module start end slack depth fanout]
+  foreach module [lsort [dict keys $worst]] {
+    set path_end [dict get $worst $module]
+    set path [$path_end path]
+    set start_pin [[$path start_path] pin]
+    set depth 0
+    set fanout 0
+    foreach pin [$path pins] {
+      if {[get_property $pin direction] ne "output"} {
+        continue
+      }
+      if {$pin ne $start_pin} {
+        incr depth
+      }
+      set net [get_nets -quiet -of_objects $pin]
+      if {$net ne "" && $net ne "NULL"} {
+        set loads [llength [get_pins -of_objects $net -filter "direction == input"]]
+        set fanout [expr {max($fanout, $loads)}]
+        if {$loads > $fanout_limit} {
+          lappend wide_drivers $pin
+        }
+      }
+    }
+    puts [format "%-44s %-44s %-44s %9s %5d %6d" $module [get_full_name $start_pin] \
+            [get_full_name [[$path_end vertex] pin]] [ps [$path_end slack]] $depth $fanout]
+  }
+  return [lsort -unique $wide_drivers]
+}
+
+set fanout_limit 64
+set wide_drivers [report_modules "worst path of each module" $fanout_limit]
+
+# Placement will put buffer trees on these nets, so the paths behind them are shown as well. The
+# false paths below exist only for this last report, after every figure above.
+if {[llength $wide_drivers] > 0} {
+  puts "nets of more than $fanout_limit loads on those paths:"
+  foreach pin $wide_drivers {
+    puts "  [get_full_name $pin]"
+    set_false_path -through $pin
+  }
+  puts [format "worst slack without those nets: %.1f ps" [worst_slack -max]]
+  report_modules "worst path of each module without those nets" $fanout_limit
 }
 
 if {$wns < 0} {
