@@ -261,10 +261,11 @@ Worst setup slack        +188.1 ps
 Total negative slack     0 ps
 =======================  ===========
 
-Every array over 4,096 bits is held in macros, as listed below. No other
-register array reaches that size. The largest are the descriptor store of each
-derandomizer (568 bits) and the sample tags carried down each filter pipeline
-(3,613 bits over 29 stages).
+Every array over 4,096 bits is held in macros, as listed below. ``make synth``
+lists the largest arrays left in flops and fails if one of them holds more
+than 4,096 bits. The largest are the sample tags carried down each filter
+pipeline (3,613 bits over 29 stages), the per-link control registers (1,456
+bits) and the accept queue (1,328 bits).
 
 =====================  =========  =========================================  =======  ==========================
 Array                  Words      Macros                                     Count    Use of the macros

@@ -24,6 +24,7 @@ set flops 0
 set cell_area 0.0
 set macro_area 0.0
 set macros [dict create]
+set registers [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
@@ -35,6 +36,8 @@ foreach inst [$block getInsts] {
     set cell_area [expr {$cell_area + $area}]
     if {[$master isSequential]} {
       incr flops
+      set name [regsub {\$_[A-Z0-9_]+_$} [$inst getName] {}]
+      dict incr registers [regsub {(\\?\[[0-9]+\\?\])+$} $name {}]
     }
   }
 }
@@ -55,6 +58,20 @@ if {[dict size $macros] == 0} {
 }
 dict for {name count} $macros {
   puts "macro $name: $count"
+}
+
+# Arrays over the flow's SYNTH_MEMORY_MAX_BITS belong in macros, and a register array is counted
+# here by its name with the bit and word indices dropped.
+set largest [lrange [lsort -stride 2 -index 1 -integer -decreasing $registers] 0 19]
+puts "largest register arrays:"
+foreach {name bits} $largest {
+  puts [format "  %6d %s" $bits $name]
+}
+foreach {name bits} $largest {
+  if {$bits > 4096} {
+    puts "error: $name holds $bits bits in flops"
+    exit 1
+  }
 }
 puts [format "standard cell area: %.1f um^2" $cell_area]
 puts [format "macro area: %.1f um^2" $macro_area]
