@@ -92,11 +92,12 @@ the requirements.
 | Line and branch coverage of the RTL | 90% | 99.9% and 99.8% | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer) | proved | 5 of 5 unbounded | `make formal` |
 | Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
+| Setup slack at 320 MHz, slow corner, before placement | 0 or more | +188 ps, 729,000 cells and 148 macros | `make synth` |
 
-`make ci` took 41 minutes on eight cores. Synthesis and timing at full size
-(`make synth`) have not been measured yet. The filter pipeline has a latency
-of 29 cycles and 69 multipliers at a maximum window of 9. Details are in
-`doc/accuracy.rst`, `doc/performance.rst` and `doc/coverage.rst`.
+`make ci` took 41 minutes on eight cores, and `make synth` takes 18 minutes.
+The filter pipeline has a latency of 29 cycles and 69 multipliers at a maximum
+window of 9. Details are in `doc/accuracy.rst`, `doc/performance.rst` and
+`doc/coverage.rst`.
 
 ## Known issues
 
