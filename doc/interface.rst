@@ -254,14 +254,36 @@ four crossings of busy, which the queue's remaining entries absorb.
 Scheduling
 ~~~~~~~~~~
 
-Complete link events are handed to the pipelines by deficit round robin with
-the per-link weight of ``LINK_SCHED``, one link event costing C channel
-cycles. A link has at most one link event in a pipeline's feeder at a time,
-and it is not served again until that event's last channel has entered the
-pipeline, about W + C + 7 cycles after it was picked. One link can therefore
-take at most one link event in that time, and weights are honoured up to that
-share. At C = 6 and W = 5 on one pipeline the share of one link is at most
-one third.
+Complete link events are handed to the pipelines by deficit round robin. At
+the start of each round every link receives credit equal to its weight in
+``LINK_SCHED``, and every grant of a link event costs one credit, because
+every link event takes C channel cycles. A link that has a complete event and
+is active keeps at most one round of unspent credit into the next round. A
+link with no complete event, or one that is not active, loses its unspent
+credit, so an idle or quarantined link never banks credit. At most one link
+event is granted a cycle.
+
+A link can be granted when its derandomizer holds a complete event, its record
+FIFO has room for one fragment, and the feeder that took its previous event
+has read that event from the derandomizer. A link with an event in a feeder,
+or with channels between a feeder and its packer, is bound to that pipeline
+and is granted only to the same feeder. It can go to either feeder only when
+none of its events is left in a feeder or a pipeline. Each link's events
+therefore enter the pipelines in event order, a link is never in two
+pipelines at once, and two consecutive events of one link can follow each
+other through one feeder and one packer. Because the row read, the
+derandomizer update and the grant are registered, a link is granted again at
+the earliest W + 5 cycles after its previous grant.
+
+A round stays open while any link in it still has credit, including a link
+that waits for its own feeder. A free feeder that no link with credit can
+take goes to a link that can take it, and the event is charged to that link's
+next round, up to one round of debt. The round ends when no link in it has
+credit left, or when no link that the free feeder can take may borrow.
+
+When every link is backlogged and the pipelines are the bottleneck, each
+link's share of the link events must be within 5% of its weight's share of
+the total weight, on one pipeline and on two.
 
 Reconstruction
 --------------

@@ -30,8 +30,7 @@ module sch_packer
 
     // output buffer writes
     output rec_wr_t rec_wr_o,
-    output raw_wr_t raw_wr_o,
-    input logic wr_ready_i
+    output raw_wr_t raw_wr_o
 );
 
   localparam int unsigned Channels = CFG.channels;
@@ -145,7 +144,8 @@ module sch_packer
 
   // the debit of the previous channel is not yet in the credit
   assign prev_debit = s1_valid && s1_ship && s1_info.link == head.info.link;
-  assign credit_need = prev_debit ? {head.chan_bits, 1'b0} : {1'b0, head.chan_bits};
+  assign credit_need = (ChanBitsW + 1)'(head.chan_bits) +
+      (prev_debit ? (ChanBitsW + 1)'(s1_chan_bits) : '0);
   assign credit_ok = raw_credit_i[link_idx] >= SCH_RAW_BITS_W'(credit_need);
   assign room_ok = !new_word || raw_free_i[link_idx] > pending[link_idx];
 
@@ -408,8 +408,8 @@ module sch_packer
     raw_wr_o.data = raw_head.data;
   end
 
-  assign rec_pop = rec_wr_o.valid && wr_ready_i;
-  assign raw_pop = raw_wr_o.valid && wr_ready_i;
+  assign rec_pop = rec_wr_o.valid;
+  assign raw_pop = raw_wr_o.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -433,12 +433,6 @@ module sch_packer
   end
 
   // assertions
-  logic rec_hold;
-  logic raw_hold;
-
-  assign rec_hold = rec_wr_o.valid && !wr_ready_i;
-  assign raw_hold = raw_wr_o.valid && !wr_ready_i;
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) event_valid_i |-> !event_full);
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_i |-> !event_empty);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -462,8 +456,6 @@ module sch_packer
       s1_valid && s1_last |-> 32'(header.raw_words) <= RawMaxWords);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       raw_pop |-> pending[raw_head.link[LinkIdxW-1:0]] != '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_hold |=> $stable(rec_wr_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) raw_hold |=> $stable(raw_wr_o));
 
   for (genvar l = 0; l < Links; l++) begin : g_link_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) pending[l] <= raw_free_i[l]);

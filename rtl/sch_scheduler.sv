@@ -31,13 +31,23 @@ module sch_scheduler
     input logic [Pipes-1:0] feeder_ready_i,
     output logic [Pipes-1:0] grant_valid_o,
     output grant_t [Pipes-1:0] grant_o,
+    input logic [Pipes-1:0] feeder_read_i,
+    input logic [Pipes-1:0][SCH_LINK_W-1:0] feeder_read_link_i,
     input logic [Pipes-1:0] feeder_done_i,
-    input logic [Pipes-1:0][SCH_LINK_W-1:0] feeder_done_link_i
+    input logic [Pipes-1:0][SCH_LINK_W-1:0] feeder_done_link_i,
+
+    // last result of a link event at the packer
+    input logic [Pipes-1:0] result_done_i,
+    input logic [Pipes-1:0][SCH_LINK_W-1:0] result_done_link_i
 );
 
   localparam int unsigned PipeW = (Pipes > 1) ? $clog2(Pipes) : 1;
   localparam int unsigned LinkIdxW = (Links > 1) ? $clog2(Links) : 1;
-  localparam int unsigned CreditW = SCH_WEIGHT_W + 1;
+  localparam int unsigned CreditW = SCH_WEIGHT_W + 2;
+  localparam int unsigned CountW = 2;
+  localparam int unsigned FeederEvents = 3;
+  localparam int unsigned DrainW = 4;
+
   localparam int unsigned TreeSize = 1 << LinkIdxW;
   localparam int unsigned FragWords = sch_fragment_rec_words(CFG);
   localparam logic [SCH_REC_AW:0] FragRoom = (SCH_REC_AW + 1)'(FragWords);
@@ -55,9 +65,10 @@ module sch_scheduler
     return value & ~(prefix_or(value) << 1);
   endfunction
 
-  function automatic logic [CreditW-1:0] largest_credit(logic [Links-1:0][CreditW-1:0] credit,
-                                                        logic [Links-1:0] valid);
-    logic [TreeSize-1:0][CreditW-1:0] level;
+  typedef logic signed [CreditW-1:0] credit_t;
+
+  function automatic credit_t largest_credit(credit_t [Links-1:0] credit, logic [Links-1:0] valid);
+    credit_t [TreeSize-1:0] level;
     level = '0;
     for (int l = 0; l < Links; l++) begin
       if (valid[l]) begin
@@ -72,10 +83,13 @@ module sch_scheduler
     return level[0];
   endfunction
 
-  logic [Links-1:0] candidate_q;
-  logic [Links-1:0] in_feeder_q;
-  logic [Links-1:0][CreditW-1:0] credit_q;
-  logic [CreditW-1:0] top_credit_q;
+  logic [Links-1:0] room_q;
+  logic [Links-1:0] reading_q;
+  logic [Links-1:0][CountW-1:0] count_q;
+  logic [Links-1:0][PipeW-1:0] bound_q;
+  logic [Links-1:0][DrainW-1:0] draining_q;
+  credit_t [Links-1:0] credit_q;
+  credit_t top_credit_q;
   logic [Links-1:0] upper_mask_q;
   logic [PipeW-1:0] last_pipe_q;
 
@@ -84,7 +98,15 @@ module sch_scheduler
   logic [PipeW-1:0] pick_pipe_q;
 
   logic [Links-1:0] open_links;
+  logic [Pipes-1:0][Links-1:0] usable;
+  logic [Links-1:0] pipe_links;
+  logic [Links-1:0] members;
+  logic [Links-1:0] has_credit;
+  logic [Links-1:0] can_borrow;
+  logic round_open;
   logic [Links-1:0] credited;
+  logic [Links-1:0] borrowers;
+  logic borrow;
   logic [Links-1:0] richest;
   logic [Links-1:0] request;
   logic [Links-1:0] upper_request;
@@ -95,40 +117,64 @@ module sch_scheduler
   logic pipe_found;
   logic pick_valid;
   logic new_round;
+  logic [Links-1:0] read_mask;
   logic [Links-1:0] done_mask;
-  logic [Links-1:0][CreditW-1:0] weight;
-  logic [Links-1:0][CreditW-1:0] refill;
+  logic [Links-1:0] result_mask;
+  logic [Links-1:0] popped_q;
+  credit_t [Links-1:0] weight;
+  credit_t [Links-1:0] refill;
 
-  // eligibility
+  // Record room is registered, so it lags rec_free_i by a cycle and the reservation of a grant by
+  // three. A link is picked again only after its feeder has read the previous event, which is
+  // later than that, so the room seen at the pick already counts every earlier reservation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      candidate_q <= '0;
+      room_q <= '0;
     end else begin
       for (int l = 0; l < Links; l++) begin
-        candidate_q[l] <= event_ready_i[l] && (rec_free_i[l] >= FragRoom);
+        room_q[l] <= rec_free_i[l] >= FragRoom;
       end
     end
   end
 
-  // A link picked in the last two cycles can still look eligible in
-  // candidate_q and rec_free_i, so the current in_feeder_q masks it.
+  // The derandomizer still shows the popped slot as ready in the cycle of the pop and drops ready
+  // in the next one, so a link is held from its pick until the cycle after its feeder pops.
+  assign open_links = event_ready_i & room_q & ~reading_q;
+
+  // links that take part in the round, including those whose slot is being read
   always_comb begin
-    open_links = candidate_q & ~in_feeder_q;
+    members = (event_ready_i | reading_q | popped_q) & room_q;
     for (int l = 0; l < Links; l++) begin
-      credited[l] = open_links[l] && (credit_q[l] != '0);
-      richest[l]  = credited[l] && (credit_q[l] >= top_credit_q);
+      has_credit[l] = credit_q[l] > credit_t'(0);
+      can_borrow[l] = credit_q[l] > -weight[l];
+    end
+    round_open = (members & has_credit) != '0;
+  end
+
+  // A link with events in a feeder may only go back to that feeder. The filter pipeline is
+  // longer than a new grant takes to reach the other pipeline, so the link also stays with its
+  // feeder until its last result has reached the packer.
+  always_comb begin
+    for (int p = 0; p < Pipes; p++) begin
+      for (int l = 0; l < Links; l++) begin
+        usable[p][l] = open_links[l] && ((count_q[l] == '0 && draining_q[l] == '0)
+            || bound_q[l] == PipeW'(p));
+      end
     end
   end
 
   // Within a round the open link with the most credit goes first, so a link
   // that was held by its feeder still spends its weight before the round
   // ends. The largest credit is a cycle old, and an empty match falls back to
-  // every credited link.
+  // every credited link. Links whose slot is being read count too, so the
+  // cycle in which such a link opens again does not see a smaller maximum,
+  // and a new round takes the largest refill. Both trees run beside the pick.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       top_credit_q <= '0;
     end else begin
-      top_credit_q <= largest_credit(credit_q, open_links);
+      top_credit_q <= new_round ? largest_credit(refill, members) :
+          largest_credit(credit_q, members);
     end
   end
 
@@ -140,7 +186,7 @@ module sch_scheduler
     end
   end
 
-  // pipes taken in turn
+  // pipes taken in turn, skipping a pipe that no open link can use
   always_comb begin
     pipe_found = 1'b0;
     pick_pipe  = '0;
@@ -150,18 +196,39 @@ module sch_scheduler
       if (p >= Pipes) begin
         p = p - Pipes;
       end
-      if (!pipe_found && pipe_free[p]) begin
+      if (!pipe_found && pipe_free[p] && usable[p] != '0) begin
         pipe_found = 1'b1;
         pick_pipe  = PipeW'(p);
       end
     end
   end
 
-  // Credits count events, because every link event costs the same C channel
-  // cycles. A round ends when no open link has credit left.
-  assign new_round = pipe_found && (open_links != '0) && (credited == '0);
-  assign request = new_round ? open_links : ((richest != '0) ? richest : credited);
-  assign pick_valid = pipe_found && (request != '0);
+  always_comb begin
+    pipe_links = usable[pick_pipe];
+    for (int l = 0; l < Links; l++) begin
+      credited[l]  = pipe_links[l] && has_credit[l];
+      borrowers[l] = pipe_links[l] && can_borrow[l];
+      richest[l]   = credited[l] && (credit_q[l] >= top_credit_q);
+    end
+  end
+
+  // Credits count events, because every link event costs the same C channel cycles. The round
+  // stays open while any link in it has credit, also one that waits for its own feeder. A free
+  // pipe that none of those can use goes to a link without credit, which then owes the event to
+  // its next round, up to one round of debt. The round ends when no link in it has credit or
+  // none of the pipe's links may borrow.
+  assign borrow = pipe_found && (credited == '0) && round_open && (borrowers != '0);
+  assign new_round = pipe_found && (credited == '0) && !borrow;
+  always_comb begin
+    if (new_round) begin
+      request = pipe_links;
+    end else if (borrow) begin
+      request = borrowers;
+    end else begin
+      request = (richest != '0) ? richest : credited;
+    end
+  end
+  assign pick_valid = pipe_found;
 
   // round robin from the link after the last pick
   always_comb begin
@@ -179,11 +246,11 @@ module sch_scheduler
   end
 
   // A link keeps at most one round of credit into the next round, and only
-  // while it has a complete event and is active.
+  // while it has a complete event and is active. Debt is always carried.
   always_comb begin
     for (int l = 0; l < Links; l++) begin
-      weight[l] = (link_ctrl_i[l].weight == '0) ? CreditW'(1) : CreditW'(link_ctrl_i[l].weight);
-      refill[l] = weight[l];
+      weight[l] = (link_ctrl_i[l].weight == '0) ? credit_t'(1) : credit_t'(link_ctrl_i[l].weight);
+      refill[l] = weight[l] + ((credit_q[l] < credit_t'(0)) ? credit_q[l] : credit_t'(0));
       if (event_ready_i[l] && link_state_i[l].active) begin
         refill[l] = weight[l] + ((credit_q[l] < weight[l]) ? credit_q[l] : weight[l]);
       end
@@ -196,29 +263,49 @@ module sch_scheduler
     end else begin
       for (int l = 0; l < Links; l++) begin
         if (new_round) begin
-          credit_q[l] <= refill[l] - CreditW'(pick_onehot[l]);
+          credit_q[l] <= refill[l] - credit_t'(pick_onehot[l]);
         end else if (pick_onehot[l]) begin
-          credit_q[l] <= credit_q[l] - 1'b1;
+          credit_q[l] <= credit_q[l] - credit_t'(1);
         end
       end
     end
   end
 
-  // links held by a feeder
+  // events in feeders, and the feeder that holds them
   always_comb begin
-    done_mask = '0;
+    read_mask   = '0;
+    done_mask   = '0;
+    result_mask = '0;
     for (int p = 0; p < Pipes; p++) begin
+      if (feeder_read_i[p]) begin
+        read_mask[LinkIdxW'(feeder_read_link_i[p])] = 1'b1;
+      end
       if (feeder_done_i[p]) begin
         done_mask[LinkIdxW'(feeder_done_link_i[p])] = 1'b1;
+      end
+      if (result_done_i[p]) begin
+        result_mask[LinkIdxW'(result_done_link_i[p])] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_feeder_q <= '0;
+      reading_q <= '0;
+      popped_q <= '0;
+      count_q <= '0;
+      bound_q <= '0;
+      draining_q <= '0;
     end else begin
-      in_feeder_q <= (in_feeder_q & ~done_mask) | pick_onehot;
+      reading_q <= (reading_q & ~read_mask) | pick_onehot;
+      popped_q  <= read_mask;
+      for (int l = 0; l < Links; l++) begin
+        count_q[l] <= count_q[l] + CountW'(pick_onehot[l]) - CountW'(done_mask[l]);
+        draining_q[l] <= draining_q[l] + DrainW'(done_mask[l]) - DrainW'(result_mask[l]);
+        if (pick_onehot[l]) begin
+          bound_q[l] <= pick_pipe;
+        end
+      end
     end
   end
 
@@ -277,35 +364,57 @@ module sch_scheduler
       pick_valid_q |-> 32'(pick_link_q) < Links);
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_valid_o == (grant_valid_o != '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      new_round |-> credited == '0 && open_links != '0);
+      new_round |-> credited == '0 && pipe_links != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(new_round && borrow));
 
-  // no link in two feeders
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (pick_onehot & in_feeder_q) == '0);
+  // one slot granted once
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pick_onehot & reading_q) == '0);
 
   for (genvar p = 1; p < Pipes; p++) begin : g_pair_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         feeder_done_i[p] && feeder_done_i[0] |-> feeder_done_link_i[p] != feeder_done_link_i[0]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        feeder_read_i[p] && feeder_read_i[0] |-> feeder_read_link_i[p] != feeder_read_link_i[0]);
   end
 
   for (genvar l = 0; l < Links; l++) begin : g_link_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pick_onehot[l] |-> candidate_q[l] && (new_round || credit_q[l] != '0));
+        pick_onehot[l] |-> event_ready_i[l] && room_q[l]
+            && (new_round || (borrow && can_borrow[l]) || has_credit[l]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        credit_q[l] <= CreditW'(2 * ((1 << SCH_WEIGHT_W) - 1)));
+        credit_q[l] <= credit_t'(2 * ((1 << SCH_WEIGHT_W) - 1))
+            && credit_q[l] >= -credit_t'((1 << SCH_WEIGHT_W) - 1));
+
+    // bound feeder and event count
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pick_onehot[l] && count_q[l] != '0 |-> pick_pipe == bound_q[l]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pick_onehot[l] && !done_mask[l] |-> 32'(count_q[l]) < FeederEvents);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_mask[l] |-> count_q[l] != '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q[l]) <= FeederEvents);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) reading_q[l] |-> count_q[l] != '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        result_mask[l] |-> draining_q[l] != '0 || done_mask[l]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) draining_q[l] != '1);
   end
 
   for (genvar p = 0; p < Pipes; p++) begin : g_pipe_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o[p] |-> feeder_ready_i[p]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         grant_valid_o[p] |-> reserve_link_o == grant_o[p].link
-            && in_feeder_q[LinkIdxW'(grant_o[p].link)]);
+            && reading_q[LinkIdxW'(grant_o[p].link)]
+            && bound_q[LinkIdxW'(grant_o[p].link)] == PipeW'(p));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         grant_valid_o[p] |-> event_ready_i[LinkIdxW'(grant_o[p].link)]
             && rec_free_i[grant_o[p].link] >= FragRoom
             && grant_o[p].rec_base == rec_alloc_ptr_i[grant_o[p].link]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
+        feeder_read_i[p] |-> 32'(feeder_read_link_i[p]) < Links
+            && reading_q[LinkIdxW'(feeder_read_link_i[p])]
+            && bound_q[LinkIdxW'(feeder_read_link_i[p])] == PipeW'(p));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         feeder_done_i[p] |-> 32'(feeder_done_link_i[p]) < Links
-            && in_feeder_q[LinkIdxW'(feeder_done_link_i[p])]);
+            && bound_q[LinkIdxW'(feeder_done_link_i[p])] == PipeW'(p));
   end
 
 endmodule

@@ -91,8 +91,12 @@ module sch_top
   logic [Pipes-1:0] feeder_ready;
   logic [Pipes-1:0] grant_valid;
   sch_grant_t [Pipes-1:0] grant;
+  logic [Pipes-1:0] feeder_read;
+  logic [Pipes-1:0][SCH_LINK_W-1:0] feeder_read_link;
   logic [Pipes-1:0] feeder_done;
   logic [Pipes-1:0][SCH_LINK_W-1:0] feeder_done_link;
+  logic [Pipes-1:0] result_done;
+  logic [Pipes-1:0][SCH_LINK_W-1:0] result_done_link;
   sch_derand_req_t [Pipes-1:0] feeder_derand_req;
 
   // pipelines
@@ -116,7 +120,6 @@ module sch_top
   // output buffers
   sch_rec_wr_t [Pipes-1:0] rec_wr;
   sch_raw_wr_t [Pipes-1:0] raw_wr;
-  logic [Pipes-1:0] wr_ready;
   sch_raw_debit_t [Pipes-1:0] raw_debit;
   logic [Links-1:0][SCH_RAW_BITS_W-1:0] raw_credit;
   logic [Links-1:0][SCH_RAW_AW:0] raw_free;
@@ -298,8 +301,12 @@ module sch_top
       .feeder_ready_i    (feeder_ready),
       .grant_valid_o     (grant_valid),
       .grant_o           (grant),
+      .feeder_read_i     (feeder_read),
+      .feeder_read_link_i(feeder_read_link),
       .feeder_done_i     (feeder_done),
-      .feeder_done_link_i(feeder_done_link)
+      .feeder_done_link_i(feeder_done_link),
+      .result_done_i     (result_done),
+      .result_done_link_i(result_done_link)
   );
 
   sch_coef_store #(
@@ -326,6 +333,11 @@ module sch_top
   );
 
   for (genvar p = 0; p < Pipes; p++) begin : g_pipe
+    assign feeder_read[p] = feeder_derand_req[p].valid && feeder_derand_req[p].pop;
+    assign feeder_read_link[p] = feeder_derand_req[p].link;
+    assign result_done[p] = result_valid[p] && result[p].last;
+    assign result_done_link[p] = result[p].link;
+
     sch_feeder #(
         .CFG(CFG),
         .grant_t(sch_grant_t),
@@ -392,8 +404,7 @@ module sch_top
         .raw_drop_valid_o(raw_drop_valid[p]),
         .raw_drop_link_o (raw_drop_link[p]),
         .rec_wr_o        (rec_wr[p]),
-        .raw_wr_o        (raw_wr[p]),
-        .wr_ready_i      (wr_ready[p])
+        .raw_wr_o        (raw_wr[p])
     );
   end
 
@@ -415,7 +426,10 @@ module sch_top
       .rec_alloc_ptr_o(rec_alloc_ptr),
       .rec_wr_i       (rec_wr),
       .raw_wr_i       (raw_wr),
-      .wr_ready_o     (wr_ready),
+      // verilator lint_off PINCONNECTEMPTY
+      // packers no longer stall, and a link never writes from two packers at once
+      .wr_ready_o     (),
+      // verilator lint_on PINCONNECTEMPTY
       .raw_debit_i    (raw_debit),
       .raw_credit_o   (raw_credit),
       .raw_free_o     (raw_free),
@@ -442,6 +456,54 @@ module sch_top
 
   for (genvar l = 0; l < Links; l++) begin : g_claim_check
     assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(derand_claim[l]));
+  end
+
+  // a link has channels in one pipeline at most
+  localparam int unsigned FlightW = 8;
+
+  logic [Links-1:0][Pipes-1:0][FlightW-1:0] chan_in_flight;
+  logic [Links-1:0][Pipes-1:0] link_in_pipe;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_in_flight <= '0;
+    end else begin
+      for (int l = 0; l < Links; l++) begin
+        for (int p = 0; p < Pipes; p++) begin
+          chan_in_flight[l][p] <= chan_in_flight[l][p]
+              + FlightW'(chan_valid[p] && chan[p].link == SCH_LINK_W'(l))
+              - FlightW'(result_valid[p] && result[p].link == SCH_LINK_W'(l));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < Links; l++) begin
+      for (int p = 0; p < Pipes; p++) begin
+        link_in_pipe[l][p] = chan_in_flight[l][p] != '0;
+      end
+    end
+  end
+
+  for (genvar l = 0; l < Links; l++) begin : g_pipe_check
+    assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(link_in_pipe[l]));
+    for (genvar p = 0; p < Pipes; p++) begin : g_flight
+      assert property (@(posedge clk_i) disable iff (!rst_n)
+                       result_valid[p] && result[p].link == SCH_LINK_W'(l) |->
+                       chan_in_flight[l][p] != '0);
+      assert property (@(posedge clk_i) disable iff (!rst_n) chan_in_flight[l][p] != '1);
+    end
+  end
+
+  // one writer a link and cycle
+  for (genvar p = 0; p < Pipes; p++) begin : g_writer_check
+    for (genvar q = p + 1; q < Pipes; q++) begin : g_other
+      assert property (@(posedge clk_i) disable iff (!rst_n)
+                       !(rec_wr[p].valid && rec_wr[q].valid && rec_wr[p].link == rec_wr[q].link));
+      assert property (@(posedge clk_i) disable iff (!rst_n)
+                       !(raw_wr[p].valid && raw_wr[q].valid && raw_wr[p].link == raw_wr[q].link));
+    end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_n)

@@ -5,7 +5,7 @@ module sch_scheduler_dut_formal
     localparam int unsigned Links   = SCH_FORMAL_CFG.links,
     localparam int unsigned Pipes   = SCH_FORMAL_CFG.pipelines,
     localparam int unsigned PipeW   = (Pipes > 1) ? $clog2(Pipes) : 1,
-    localparam int unsigned CreditW = SCH_WEIGHT_W + 1
+    localparam int unsigned CreditW = SCH_WEIGHT_W + 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,16 +20,24 @@ module sch_scheduler_dut_formal
     input logic [Pipes-1:0] feeder_ready_i,
     output logic [Pipes-1:0] grant_valid_o,
     output sch_grant_t [Pipes-1:0] grant_o,
+    input logic [Pipes-1:0] feeder_read_i,
+    input logic [Pipes-1:0][SCH_LINK_W-1:0] feeder_read_link_i,
     input logic [Pipes-1:0] feeder_done_i,
     input logic [Pipes-1:0][SCH_LINK_W-1:0] feeder_done_link_i,
-    output logic [Links-1:0] candidate_o,
-    output logic [Links-1:0] in_feeder_o,
+    input logic [Pipes-1:0] result_done_i,
+    input logic [Pipes-1:0][SCH_LINK_W-1:0] result_done_link_i,
+    output logic [Links-1:0] reading_o,
+    output logic [Links-1:0][1:0] count_o,
+    output logic [Links-1:0][3:0] draining_o,
+    output logic [Links-1:0][PipeW-1:0] bound_o,
     output logic [Links-1:0][CreditW-1:0] credit_o,
     output logic pick_valid_o,
     output logic [SCH_LINK_W-1:0] pick_link_o,
     output logic [PipeW-1:0] pick_pipe_o
 );
 
+  // sequence numbers are not used by the proof
+  /* verilator lint_off PINCONNECTEMPTY */
   sch_scheduler #(
       .CFG(SCH_FORMAL_CFG)
   ) u_scheduler (
@@ -43,16 +51,24 @@ module sch_scheduler_dut_formal
       .rec_alloc_ptr_i   (rec_alloc_ptr_i),
       .reserve_valid_o   (reserve_valid_o),
       .reserve_link_o    (reserve_link_o),
+      .reserve_seq_o     (),
       .feeder_ready_i    (feeder_ready_i),
       .grant_valid_o     (grant_valid_o),
       .grant_o           (grant_o),
+      .feeder_read_i     (feeder_read_i),
+      .feeder_read_link_i(feeder_read_link_i),
       .feeder_done_i     (feeder_done_i),
-      .feeder_done_link_i(feeder_done_link_i)
+      .feeder_done_link_i(feeder_done_link_i),
+      .result_done_i     (result_done_i),
+      .result_done_link_i(result_done_link_i)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // internal state for the proof
-  assign candidate_o = u_scheduler.candidate_q;
-  assign in_feeder_o = u_scheduler.in_feeder_q;
+  assign reading_o = u_scheduler.reading_q;
+  assign count_o = u_scheduler.count_q;
+  assign draining_o = u_scheduler.draining_q;
+  assign bound_o = u_scheduler.bound_q;
   assign credit_o = u_scheduler.credit_q;
   assign pick_valid_o = u_scheduler.pick_valid_q;
   assign pick_link_o = u_scheduler.pick_link_q;

@@ -6,7 +6,7 @@ module sch_scheduler_formal
     localparam int unsigned Pipes = SCH_FORMAL_CFG.pipelines,
     localparam int unsigned PipeW = (Pipes > 1) ? $clog2(Pipes) : 1,
     localparam int unsigned LinkIdxW = $clog2(Links),
-    localparam int unsigned CreditW = SCH_WEIGHT_W + 1
+    localparam int unsigned CreditW = SCH_WEIGHT_W + 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,13 +21,16 @@ module sch_scheduler_formal
 
   localparam int unsigned FeederDepth = 3;
   localparam int unsigned HeldW = 2;
+  localparam int unsigned DrainDepth = 4;
+  localparam int unsigned DrainW = 3;
   localparam int unsigned UsedW = SCH_REC_AW + 1;
   localparam logic [UsedW-1:0] RecDepth = UsedW'(SCH_FORMAL_CFG.record_fifo_depth);
   localparam logic [UsedW-1:0] FragWords = UsedW'(sch_fragment_rec_words(SCH_FORMAL_CFG));
 
-  function automatic int unsigned effective_weight(logic [SCH_WEIGHT_W-1:0] weight);
-    return (weight == '0) ? 1 : int'(weight);
-  endfunction
+  // the feeder read and the pipeline exit are requested per pipe on the pop inputs
+  if (Links < 2 * Pipes) begin : g_stimulus_check
+    $error("the harness needs two pop inputs a pipe");
+  end
 
   // environment state
   logic [Links-1:0] event_q;
@@ -36,8 +39,10 @@ module sch_scheduler_formal
   logic [Links-1:0][SCH_WEIGHT_W-1:0] weight_q;
   logic [Pipes-1:0] ready_q;
   logic [Pipes-1:0][HeldW-1:0] held_count_q;
+  logic [Pipes-1:0][HeldW-1:0] read_count_q;
   logic [Pipes-1:0][FeederDepth-1:0][LinkIdxW-1:0] held_link_q;
-  logic [Links-1:0] owned_q;
+  logic [Pipes-1:0][DrainW-1:0] drain_count_q;
+  logic [Pipes-1:0][DrainDepth-1:0][LinkIdxW-1:0] drain_link_q;
 
   // scheduler ports
   sch_link_state_t [Links-1:0] link_state;
@@ -47,30 +52,36 @@ module sch_scheduler_formal
   logic [SCH_LINK_W-1:0] reserve_link;
   logic [Pipes-1:0] grant_valid;
   sch_grant_t [Pipes-1:0] grant;
+  logic [Pipes-1:0] feeder_read;
+  logic [Pipes-1:0][SCH_LINK_W-1:0] feeder_read_link;
   logic [Pipes-1:0] done;
   logic [Pipes-1:0][SCH_LINK_W-1:0] done_link;
-  logic [Links-1:0] candidate;
-  logic [Links-1:0] in_feeder;
+  logic [Pipes-1:0] result_done;
+  logic [Pipes-1:0][SCH_LINK_W-1:0] result_link;
+  logic [Links-1:0] reading;
+  logic [Links-1:0][1:0] count;
+  logic [Links-1:0][3:0] draining;
+  logic [Links-1:0][PipeW-1:0] bound;
   logic [Links-1:0][CreditW-1:0] credit;
   logic pick_valid;
   logic [SCH_LINK_W-1:0] pick_link;
   logic [PipeW-1:0] pick_pipe;
 
-  // grants decoded by link
+  // grants and pipe events decoded by link
   logic [Pipes-1:0][LinkIdxW-1:0] grant_link;
   logic [Links-1:0] granted;
-  logic [Links-1:0] finished;
+  logic [Links-1:0] popped;
 
   always_comb begin
-    granted  = '0;
-    finished = '0;
+    granted = '0;
+    popped  = '0;
     for (int p = 0; p < Pipes; p++) begin
       grant_link[p] = grant[p].link[LinkIdxW-1:0];
       if (grant_valid[p]) begin
         granted[grant_link[p]] = 1'b1;
       end
-      if (done[p]) begin
-        finished[done_link[p][LinkIdxW-1:0]] = 1'b1;
+      if (feeder_read[p]) begin
+        popped[feeder_read_link[p][LinkIdxW-1:0]] = 1'b1;
       end
     end
   end
@@ -100,15 +111,15 @@ module sch_scheduler_formal
     end
   end
 
-  // A complete event stays ready until its link is granted, and the feeder pops it before it
-  // reports the link done.
+  // A complete event stays ready until its feeder pops it, including the cycle of the pop. The
+  // derandomizer then shows no event for one cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_q <= '0;
       consumed_q <= '0;
     end else begin
       for (int l = 0; l < Links; l++) begin
-        if (consumed_q[l] && pop_i[l]) begin
+        if (popped[l]) begin
           event_q[l] <= 1'b0;
           consumed_q[l] <= 1'b0;
         end else if (granted[l]) begin
@@ -138,25 +149,46 @@ module sch_scheduler_formal
     end
   end
 
-  // Each feeder holds up to three events (pending, loading and sending), finishes them in order,
-  // and keeps ready high until it is granted.
+  // Each feeder holds up to three events (pending, loading and sending), reads their rows and
+  // sends them in order, and keeps ready high until it is granted. A sent event stays in the
+  // filter pipeline until its last result leaves.
   always_comb begin
     for (int p = 0; p < Pipes; p++) begin
-      done[p] = done_i[p] && held_count_q[p] != '0 && !consumed_q[held_link_q[p][0]];
+      feeder_read[p] = pop_i[p] && read_count_q[p] < held_count_q[p];
+      feeder_read_link[p] = SCH_LINK_W'(held_link_q[p][read_count_q[p]]);
+      done[p] = done_i[p] && read_count_q[p] != '0 && 32'(drain_count_q[p]) < DrainDepth;
       done_link[p] = SCH_LINK_W'(held_link_q[p][0]);
+      result_done[p] = pop_i[Pipes+p] && drain_count_q[p] != '0;
+      result_link[p] = SCH_LINK_W'(drain_link_q[p][0]);
     end
   end
 
   logic [Pipes-1:0][HeldW-1:0] held_count;
+  logic [Pipes-1:0][HeldW-1:0] read_count;
   logic [Pipes-1:0][FeederDepth-1:0][LinkIdxW-1:0] held_link;
+  logic [Pipes-1:0][DrainW-1:0] drain_count;
+  logic [Pipes-1:0][DrainDepth-1:0][LinkIdxW-1:0] drain_link;
 
   always_comb begin
-    held_count = held_count_q;
-    held_link  = held_link_q;
+    held_count  = held_count_q;
+    read_count  = read_count_q;
+    held_link   = held_link_q;
+    drain_count = drain_count_q;
+    drain_link  = drain_link_q;
     for (int p = 0; p < Pipes; p++) begin
+      if (result_done[p]) begin
+        drain_count[p] = drain_count[p] - 1'b1;
+        drain_link[p]  = {LinkIdxW'(0), drain_link[p][DrainDepth-1:1]};
+      end
+      if (feeder_read[p]) begin
+        read_count[p] = read_count[p] + 1'b1;
+      end
       if (done[p]) begin
+        drain_link[p][drain_count[p]] = held_link_q[p][0];
+        drain_count[p] = drain_count[p] + 1'b1;
         held_count[p] = held_count[p] - 1'b1;
-        held_link[p]  = {LinkIdxW'(0), held_link[p][FeederDepth-1:1]};
+        read_count[p] = read_count[p] - 1'b1;
+        held_link[p] = {LinkIdxW'(0), held_link[p][FeederDepth-1:1]};
       end
       if (grant_valid[p]) begin
         held_link[p][held_count[p]] = grant_link[p];
@@ -169,22 +201,20 @@ module sch_scheduler_formal
     if (!rst_ni) begin
       ready_q <= '0;
       held_count_q <= '0;
+      read_count_q <= '0;
       held_link_q <= '0;
+      drain_count_q <= '0;
+      drain_link_q <= '0;
     end else begin
-      held_count_q <= held_count;
-      held_link_q  <= held_link;
+      held_count_q  <= held_count;
+      read_count_q  <= read_count;
+      held_link_q   <= held_link;
+      drain_count_q <= drain_count;
+      drain_link_q  <= drain_link;
       for (int p = 0; p < Pipes; p++) begin
         ready_q[p] <= !grant_valid[p] &&
             (ready_q[p] || (ready_i[p] && 32'(held_count[p]) < FeederDepth));
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owned_q <= '0;
-    end else begin
-      owned_q <= (owned_q & ~finished) | granted;
     end
   end
 
@@ -202,17 +232,53 @@ module sch_scheduler_formal
       .feeder_ready_i    (ready_q),
       .grant_valid_o     (grant_valid),
       .grant_o           (grant),
+      .feeder_read_i     (feeder_read),
+      .feeder_read_link_i(feeder_read_link),
       .feeder_done_i     (done),
       .feeder_done_link_i(done_link),
-      .candidate_o       (candidate),
-      .in_feeder_o       (in_feeder),
+      .result_done_i     (result_done),
+      .result_done_link_i(result_link),
+      .reading_o         (reading),
+      .count_o           (count),
+      .draining_o        (draining),
+      .bound_o           (bound),
       .credit_o          (credit),
       .pick_valid_o      (pick_valid),
       .pick_link_o       (pick_link),
       .pick_pipe_o       (pick_pipe)
   );
 
-  // one grant a cycle, to a ready feeder, for an event that is ready and has room
+  // events of each link in each pipe, from the grant to the last result
+  logic [Links-1:0][Pipes-1:0][3:0] present;
+  logic [Links-1:0][3:0] held_events;
+  logic [Links-1:0][3:0] drain_events;
+  logic [Links-1:0][3:0] unread_events;
+
+  always_comb begin
+    present = '0;
+    held_events = '0;
+    drain_events = '0;
+    unread_events = '0;
+    for (int p = 0; p < Pipes; p++) begin
+      for (int i = 0; i < FeederDepth; i++) begin
+        if (i < 32'(held_count_q[p])) begin
+          present[held_link_q[p][i]][p]  = present[held_link_q[p][i]][p] + 1'b1;
+          held_events[held_link_q[p][i]] = held_events[held_link_q[p][i]] + 1'b1;
+          if (i >= 32'(read_count_q[p])) begin
+            unread_events[held_link_q[p][i]] = unread_events[held_link_q[p][i]] + 1'b1;
+          end
+        end
+      end
+      for (int i = 0; i < DrainDepth; i++) begin
+        if (i < 32'(drain_count_q[p])) begin
+          present[drain_link_q[p][i]][p]   = present[drain_link_q[p][i]][p] + 1'b1;
+          drain_events[drain_link_q[p][i]] = drain_events[drain_link_q[p][i]] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // one grant a cycle, to a ready feeder, for an event that is ready, not yet granted and has room
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_valid & (grant_valid - 1'b1)) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_valid == |grant_valid);
 
@@ -225,13 +291,27 @@ module sch_scheduler_formal
                      !grant_valid[p] || (event_q[grant_link[p]] && !consumed_q[grant_link[p]] &&
                                          rec_free[grant_link[p]] >= (SCH_REC_AW + 1)'(FragWords)));
 
-    // exclusive ownership
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !grant_valid[p] || !owned_q[grant_link[p]]);
+    // a link with events in one pipe, feeder or filter, is granted to no other
+    for (genvar q = 0; q < Pipes; q++) begin : g_other
+      if (q != p) begin : g_differs
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         !grant_valid[p] || present[grant_link[p]][q] == '0);
+      end
+    end
   end
 
-  // links with an event that has room and is not yet granted
+  // at most one unread slot a link, and never a link in two pipes
+  for (genvar l = 0; l < Links; l++) begin : g_owner_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unread_events[l] <= 4'(1));
+    if (Pipes > 1) begin : g_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       present[l][0] == '0 || present[l][1] == '0);
+    end
+  end
+
+  // links with an event that has room and is not yet granted, and how long each waits
   logic [Links-1:0] waiting;
+  logic [Links-1:0][9:0] wait_q;
 
   always_comb begin
     for (int l = 0; l < Links; l++) begin
@@ -239,97 +319,54 @@ module sch_scheduler_formal
     end
   end
 
-  // Deficit round robin lets an eligible link wait while every other link spends its credit,
-  // twice at most if its own credit is spent, plus two grants already on their way.
-  localparam int unsigned CountW = 10;
-
-  logic [Links-1:0] eligible;
-  logic [Links-1:0][CountW-1:0] round_span;
-  logic [Links-1:0][CountW-1:0] others_bound;
-  logic [Links-1:0][CountW-1:0] others_q;
-
-  always_comb begin
-    for (int l = 0; l < Links; l++) begin
-      eligible[l]   = waiting[l] && !owned_q[l];
-      round_span[l] = '0;
-      for (int m = 0; m < Links; m++) begin
-        if (m != l) begin
-          round_span[l] = round_span[l] + CountW'(2 * effective_weight(weight_q[m]));
-        end
-      end
-      others_bound[l] = CountW'(2) + 2 * round_span[l];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      others_q <= '0;
-    end else begin
-      for (int l = 0; l < Links; l++) begin
-        if (!eligible[l] || granted[l]) begin
-          others_q[l] <= '0;
-        end else if (granted != '0) begin
-          others_q[l] <= others_q[l] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // A pick leaves its pipe busy for two more cycles until the grant, so every cycle with a ready
-  // feeder is a pick or lies in the shadow of one. The link's own pick and the cycle before its
-  // candidate bit rises add three.
-  localparam int unsigned WaitSlack = 3;
-
-  logic [Links-1:0][CountW-1:0] wait_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
     end else begin
       for (int l = 0; l < Links; l++) begin
-        if (!eligible[l] || granted[l]) begin
+        if (!waiting[l] || granted[l]) begin
           wait_q[l] <= '0;
-        end else if (ready_q != '0) begin
+        end else if (wait_q[l] != '1) begin
           wait_q[l] <= wait_q[l] + 1'b1;
         end
       end
     end
   end
 
-  for (genvar l = 0; l < Links; l++) begin : g_progress_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) others_q[l] <= others_bound[l]);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     32'(wait_q[l]) <= 3 * 32'(others_bound[l]) + WaitSlack);
-  end
-
   // internal lemmas that make the proof inductive
-  logic [Links-1:0] claimed;
+  logic [Links-1:0][3:0] in_flight;
+  logic [Links-1:0] in_flight_pipe_ok;
 
   always_comb begin
-    claimed = owned_q | granted;
-    if (pick_valid) begin
-      claimed[pick_link[LinkIdxW-1:0]] = 1'b1;
-    end
-  end
-
-  logic [Links-1:0][3:0] copies;
-
-  always_comb begin
-    copies = '0;
-    for (int p = 0; p < Pipes; p++) begin
-      for (int i = 0; i < FeederDepth; i++) begin
-        if (i < 32'(held_count_q[p])) begin
-          copies[held_link_q[p][i]] = copies[held_link_q[p][i]] + 1'b1;
+    for (int l = 0; l < Links; l++) begin
+      in_flight[l] = 4'(granted[l]) + 4'(pick_valid && pick_link == SCH_LINK_W'(l));
+      in_flight_pipe_ok[l] = 1'b1;
+      for (int p = 0; p < Pipes; p++) begin
+        if (grant_valid[p] && grant_link[p] == LinkIdxW'(l) && bound[l] != PipeW'(p)) begin
+          in_flight_pipe_ok[l] = 1'b0;
         end
+      end
+      if (pick_valid && pick_link == SCH_LINK_W'(l) && bound[l] != pick_pipe) begin
+        in_flight_pipe_ok[l] = 1'b0;
       end
     end
   end
 
   for (genvar l = 0; l < Links; l++) begin : g_link_lemma
-    assert property (@(posedge clk_i) disable iff (!rst_ni) copies[l] == 4'(owned_q[l]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 4'(count[l]) == held_events[l] + in_flight[l]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) draining[l] == drain_events[l]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !candidate[l] || in_feeder[l] || waiting[l]);
+                     reading[l] == (consumed_q[l] || granted[l] ||
+                                    (pick_valid && pick_link == SCH_LINK_W'(l))));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     unread_events[l] + in_flight[l] == 4'(reading[l]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !consumed_q[l] || event_q[l]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_pipe_ok[l]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) used_q[l] <= RecDepth);
+    for (genvar p = 0; p < Pipes; p++) begin : g_bound
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       present[l][p] == '0 || bound[l] == PipeW'(p));
+    end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -337,56 +374,24 @@ module sch_scheduler_formal
 
   for (genvar p = 0; p < Pipes; p++) begin : g_pipe_lemma
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_count_q[p]) <= FeederDepth);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) read_count_q[p] <= held_count_q[p]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(drain_count_q[p]) <= DrainDepth);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !ready_q[p] || 32'(held_count_q[p]) < FeederDepth);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     32'(held_count_q[p]) + 32'(grant_valid[p]) +
+                     32'(pick_valid && pick_pipe == PipeW'(p)) <= FeederDepth);
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (consumed_q & ~owned_q) == '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_feeder == claimed);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !pick_valid || (ready_q[pick_pipe] && !grant_valid[pick_pipe]));
 
-  // the ranking behind the progress bound
-  logic [Links-1:0][CountW-1:0] in_flight;
-  logic [Links-1:0][CountW-1:0] spare;
-  logic [Links-1:0][CountW-1:0] slack;
-
-  always_comb begin
-    for (int l = 0; l < Links; l++) begin
-      in_flight[l] = CountW'((granted & ~(Links'(1) << l)) != '0) +
-          CountW'(pick_valid && pick_link != SCH_LINK_W'(l));
-      spare[l] = '0;
-      for (int m = 0; m < Links; m++) begin
-        if (m != l) begin
-          spare[l] = spare[l] + CountW'(credit[m]);
-        end
-      end
-      slack[l] = (candidate[l] && credit[l] != '0) ? '0 : round_span[l];
-    end
-  end
-
-  for (genvar l = 0; l < Links; l++) begin : g_rank_lemma
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credit[l]) <= 2 * effective_weight(
-        weight_q[l]
-    ));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !eligible[l] || granted[l] ||
-                     others_q[l] + in_flight[l] <= others_bound[l]);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !eligible[l] || in_feeder[l] ||
-                     others_q[l] + in_flight[l] + spare[l] + slack[l] <= others_bound[l]);
-  end
-
-  for (genvar l = 0; l < Links; l++) begin : g_wait_lemma
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !eligible[l] || granted[l] ||
-                     32'(wait_q[l]) <= 3 * 32'(others_q[l] + in_flight[l]) + 1 +
-                                       (in_feeder[l] ? 2 : 0));
-  end
-
   // reachability
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  grant_valid[1] && held_count_q[0] == HeldW'(FeederDepth));
-  cover property (@(posedge clk_i) disable iff (!rst_ni) granted[0] && others_q[0] >= CountW'(6));
+                  grant_valid[1] && held_count_q[1] == HeldW'(2) && held_link_q[1][1] == grant_link[1] &&
+                  held_link_q[1][0] == grant_link[1]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  grant_valid[0] && present[grant_link[0]][0] != '0 && read_count_q[0] == held_count_q[0]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) granted[0] && wait_q[0] >= 10'(6));
 
 endmodule

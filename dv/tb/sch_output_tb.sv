@@ -86,8 +86,7 @@ module sch_output_tb
         .raw_drop_valid_o(raw_drop_valid_o[p]),
         .raw_drop_link_o (raw_drop_link_o[p]),
         .rec_wr_o        (rec_wr[p]),
-        .raw_wr_o        (raw_wr[p]),
-        .wr_ready_i      (wr_ready_o[p])
+        .raw_wr_o        (raw_wr[p])
     );
   end
 

@@ -12,6 +12,8 @@ from tb.runner import ROOT, run
 REC_DEPTH = 32
 SATURATED_BACKLOG = 4
 FEEDER_READY_LEAD = 8
+DEFAULT_WINDOW = 7
+PIPELINE_LATENCY = 25
 
 
 class Layout:
@@ -38,7 +40,7 @@ class Layout:
 
 
 DESC = Layout(
-    ("evid", 24), ("bcid", 12), ("window", 4), ("bank", 1), ("live", 16), ("flags", 8)
+    ("evid", 24), ("bcid", 12), ("window", 4), ("bank", 1), ("seq", 7), ("live", 16), ("flags", 8)
 )
 GRANT = Layout(("link", 4), ("rec_base", 6), ("desc", DESC.width))
 DERAND_REQ = Layout(("valid", 1), ("link", 4), ("row", 4), ("pop", 1))
@@ -105,12 +107,13 @@ def expected_shares(weights, links):
     return {link: effective_weight(weights[link]) / total for link in links}
 
 
-def random_desc(rng, evid, max_window):
+def random_desc(rng, evid, max_window, window=None):
     return DESC.pack(
         evid=evid,
         bcid=rng.randrange(1 << 12),
-        window=rng.randint(5, max_window),
+        window=window if window else rng.randint(5, max_window),
         bank=rng.randrange(2),
+        seq=rng.randrange(1 << 7),
         live=rng.randrange(1 << 16),
         flags=rng.randrange(1 << 8),
     )
@@ -138,16 +141,20 @@ class LinkModel:
         self.used = 0
         self.alloc = 0
         self.releases = []
+        self.popped = False
 
 
 class FeederModel:
-    """Feeder at its ports: C cycles an event, a grant taken while the previous
-    event sends, ready held until the grant arrives."""
+    """Feeder at its ports: one event loads while the one before it sends, the
+    derandomizer slot is popped after the last row, and ready is held until
+    the grant arrives."""
 
-    def __init__(self):
+    def __init__(self, channels):
+        self.channels = channels
         self.entries = []
         self.latched = False
         self.stall_until = 0
+        self.disabled = False
 
     def reset(self):
         self.entries = []
@@ -155,12 +162,66 @@ class FeederModel:
         self.stall_until = 0
 
     def ready(self, cycle):
-        room = len(self.entries) < 2 or (
-            len(self.entries) == 2 and self.entries[0]["end"] - cycle <= FEEDER_READY_LEAD
-        )
+        if self.disabled:
+            return False
+        # a grant that starts while the load buffer is full holds the pending slot two more cycles
+        pending = any(entry["load"] + 2 >= cycle for entry in self.entries)
+        loading = any(entry["copy"] > cycle for entry in self.entries)
+        sending = [entry for entry in self.entries if entry["copy"] <= cycle <= entry["end"]]
+        lead = sending[-1]["end"] - cycle if sending else 0
+        room = not pending and (not loading or lead <= FEEDER_READY_LEAD)
         if not self.latched and room and cycle >= self.stall_until:
             self.latched = True
         return self.latched
+
+    def take(self, cycle, link, window):
+        last = self.entries[-1] if self.entries else None
+        load = cycle + 1
+        if last is not None:
+            load = max(load, last["pop"], last["copy"] - 2)
+        pop = load + window
+        copy = pop + 2
+        if last is not None:
+            copy = max(copy, last["copy"] + self.channels)
+        entry = {"link": link, "load": load, "pop": pop, "copy": copy, "end": copy + self.channels + 1}
+        self.entries.append(entry)
+        return entry
+
+
+class RuleModel:
+    """Who may be granted where: a link goes back to the feeder that holds its
+    events once that feeder has popped its previous slot, and to any feeder
+    only when no event of it is left in a feeder."""
+
+    def __init__(self, links):
+        self.count = [0] * links
+        self.draining = [0] * links
+        self.bound = [None] * links
+        self.unread = [False] * links
+
+    def check_grant(self, cycle, link, pipe):
+        assert not self.unread[link], f"cycle {cycle}: link {link} granted before its slot was read"
+        if self.count[link] or self.draining[link]:
+            assert pipe == self.bound[link], (
+                f"cycle {cycle}: link {link} granted to pipe {pipe} with {self.count[link]} events in pipe "
+                f"{self.bound[link]}"
+            )
+        self.count[link] += 1
+        self.bound[link] = pipe
+        self.unread[link] = True
+
+    def read(self, link):
+        assert self.unread[link]
+        self.unread[link] = False
+
+    def done(self, link):
+        assert self.count[link] > 0
+        self.count[link] -= 1
+        self.draining[link] += 1
+
+    def result(self, link):
+        assert self.draining[link] > 0
+        self.draining[link] -= 1
 
 
 class SchedulerBench:
@@ -171,16 +232,19 @@ class SchedulerBench:
         self.links = [LinkModel() for _ in range(self.cfg["links"])]
         for link, weight in zip(self.links, weights):
             link.weight = weight
-        self.feeders = [FeederModel() for _ in range(self.cfg["pipes"])]
+        self.feeders = [FeederModel(self.cfg["channels"]) for _ in range(self.cfg["pipes"])]
+        self.rule = RuleModel(self.cfg["links"])
         self.in_flight = {}
+        self.results = []
         self.pending_reserve = None
-        self.pops = []
         self.grants = []
         self.cycle = 0
         self.in_reset = False
         self.stall = stall
         self.release_delay = release_delay
         self.arrival_rate = 0.0
+        self.regrants = 0
+        self.window = None
 
     async def reset(self, cycles=3):
         self.dut.rst_ni.value = 0
@@ -197,9 +261,11 @@ class SchedulerBench:
             link.used = 0
             link.alloc = 0
             link.releases = []
+            link.popped = False
+        self.rule = RuleModel(self.cfg["links"])
         self.in_flight = {}
+        self.results = []
         self.pending_reserve = None
-        self.pops = []
         self.dut.rst_ni.value = 1
         self.in_reset = False
 
@@ -214,10 +280,14 @@ class SchedulerBench:
             link.alloc = (link.alloc + cfg["frag_words"]) % REC_DEPTH
             self.pending_reserve = None
 
-        for pop_cycle, index in list(self.pops):
-            if pop_cycle == self.cycle:
-                self.links[index].events.popleft()
-                self.pops.remove((pop_cycle, index))
+        # a slot read in the last cycle leaves, and the derandomizer shows no event for one cycle
+        for link in self.links:
+            link.popped = False
+        for feeder in self.feeders:
+            for entry in feeder.entries:
+                if entry["pop"] == self.cycle - 1:
+                    self.links[entry["link"]].events.popleft()
+                    self.links[entry["link"]].popped = True
 
         for index, link in enumerate(self.links):
             if not link.hold_room:
@@ -235,12 +305,13 @@ class SchedulerBench:
 
     def add_event(self, index):
         link = self.links[index]
-        link.events.append(random_desc(self.rng, link.next_evid, self.cfg["max_window"]))
+        link.events.append(random_desc(self.rng, link.next_evid, self.cfg["max_window"], self.window))
         link.next_evid = (link.next_evid + 1) % (1 << 24)
 
     def drive(self):
         links = self.links
-        self.dut.event_ready_i.value = pack_array([int(bool(link.events)) for link in links], 1)
+        shown = [bool(link.events) and not link.popped for link in links]
+        self.dut.event_ready_i.value = pack_array([int(value) for value in shown], 1)
         self.dut.event_desc_i.value = pack_array(
             [link.events[0] if link.events else 0 for link in links], DESC.width
         )
@@ -254,16 +325,37 @@ class SchedulerBench:
         self.dut.rec_alloc_ptr_i.value = pack_array([link.alloc for link in links], 6)
 
         ready = []
+        reads = []
+        read_links = []
         done = []
         done_link = []
         for feeder in self.feeders:
             ready.append(int(not self.in_reset and feeder.ready(self.cycle)))
+            reading = [entry for entry in feeder.entries if entry["pop"] == self.cycle]
+            reads.append(int(bool(reading) and not self.in_reset))
+            read_links.append(reading[0]["link"] if reading else 0)
             finishing = [entry for entry in feeder.entries if entry["end"] == self.cycle]
             done.append(int(bool(finishing) and not self.in_reset))
             done_link.append(finishing[0]["link"] if finishing else 0)
         self.dut.feeder_ready_i.value = pack_array(ready, 1)
+        self.dut.feeder_read_i.value = pack_array(reads, 1)
+        self.dut.feeder_read_link_i.value = pack_array(read_links, 4)
         self.dut.feeder_done_i.value = pack_array(done, 1)
         self.dut.feeder_done_link_i.value = pack_array(done_link, 4)
+        results = [0] * self.cfg["pipes"]
+        result_links = [0] * self.cfg["pipes"]
+        for when, pipe, link in self.results:
+            if when == self.cycle and not self.in_reset:
+                results[pipe] = 1
+                result_links[pipe] = link
+                self.rule.result(link)
+        self.results = [entry for entry in self.results if entry[0] > self.cycle]
+        self.dut.result_done_i.value = pack_array(results, 1)
+        self.dut.result_done_link_i.value = pack_array(result_links, 4)
+        if not self.in_reset:
+            for valid, link in zip(reads, read_links):
+                if valid:
+                    self.rule.read(link)
         return ready
 
     def check_grants(self, ready):
@@ -281,35 +373,37 @@ class SchedulerBench:
             link = self.links[index]
             assert index < cfg["links"]
             assert ready[pipe], f"cycle {self.cycle}: grant to pipe {pipe} without ready"
-            assert index not in self.in_flight, f"cycle {self.cycle}: link {index} granted twice"
             assert link.events, f"cycle {self.cycle}: link {index} granted with no event"
             assert grant["desc"] == link.events[0], f"cycle {self.cycle}: wrong descriptor"
             assert self.free_words(link) >= cfg["frag_words"], f"link {index} granted without room"
             assert grant["rec_base"] == link.alloc, f"cycle {self.cycle}: wrong record base"
             assert int(self.dut.reserve_link_o.value) == index
+            if self.in_flight.get(index):
+                self.regrants += 1
+            self.rule.check_grant(self.cycle, index, pipe)
 
             feeder = self.feeders[pipe]
             assert feeder.latched
             feeder.latched = False
-            window = DESC.unpack(grant["desc"])["window"]
-            previous_end = feeder.entries[-1]["end"] if feeder.entries else self.cycle
-            start = max(self.cycle + window + 4, previous_end + 1)
-            entry = {"link": index, "end": start + cfg["channels"] - 1}
-            feeder.entries.append(entry)
-            self.pops.append((max(self.cycle + 2, start - window - 2), index))
-            self.in_flight[index] = pipe
+            feeder.take(self.cycle, index, DESC.unpack(grant["desc"])["window"])
+            self.in_flight[index] = self.in_flight.get(index, 0) + 1
             self.pending_reserve = index
             self.grants.append((self.cycle, index, pipe))
 
     def retire(self):
-        for feeder in self.feeders:
+        for pipe, feeder in enumerate(self.feeders):
             finishing = [entry for entry in feeder.entries if entry["end"] == self.cycle]
             for entry in finishing:
                 feeder.entries.remove(entry)
-                del self.in_flight[entry["link"]]
+                index = entry["link"]
+                self.rule.done(index)
+                self.results.append((self.cycle + PIPELINE_LATENCY, pipe, index))
+                self.in_flight[index] -= 1
+                if not self.in_flight[index]:
+                    del self.in_flight[index]
                 low, high = self.release_delay
                 release = self.cycle + self.rng.randint(low, high)
-                self.links[entry["link"]].releases.append((release, self.cfg["frag_words"]))
+                self.links[index].releases.append((release, self.cfg["frag_words"]))
                 if self.stall:
                     feeder.stall_until = self.cycle + self.rng.randint(0, self.stall)
 
@@ -349,7 +443,8 @@ def check_shares(bench, first_grant, links, weights):
 
     # saturated feeders take one event every C cycles
     cycles = bench.cycle - bench.grants[first_grant][0]
-    capacity = bench.cfg["pipes"] * cycles / max(bench.cfg["channels"], bench.cfg["max_window"])
+    pipes = sum(1 for feeder in bench.feeders if not feeder.disabled)
+    capacity = pipes * cycles / max(bench.cfg["channels"], bench.cfg["max_window"])
     load = 100 * total / capacity
     bench.dut._log.info(f"{total} grants in {cycles} cycles, {load:.1f}% of capacity")
     if not bench.stall:
@@ -373,6 +468,34 @@ async def sched_share_two_to_one(dut):
     first = len(bench.grants)
     await bench.run(12000)
     check_shares(bench, first, range(cfg["links"]), weights)
+
+
+async def few_links(dut, seed, pipes):
+    cfg = build_config()
+    weights = [2, 1, 1, 1] + [1] * (cfg["links"] - 4)
+    bench = await start_scheduler(dut, seed, weights)
+    bench.window = DEFAULT_WINDOW
+    for link in bench.links[4:]:
+        link.saturated = False
+    for feeder in bench.feeders[pipes:]:
+        feeder.disabled = True
+    await bench.run(300)
+    first = len(bench.grants)
+    await bench.run(12000)
+    check_shares(bench, first, range(4), weights)
+    dut._log.info(f"{bench.regrants} grants to a link with events still in its feeder")
+    assert bench.regrants > 0, "no link was granted again before its feeder emptied"
+
+
+@cocotb.test()
+async def sched_few_links_two_pipes(dut):
+    # the weight-2 link waits for the feeder that holds it, while the other feeder serves the rest
+    await few_links(dut, 17, pipes=2)
+
+
+@cocotb.test()
+async def sched_few_links_one_pipe(dut):
+    await few_links(dut, 18, pipes=1)
 
 
 @cocotb.test()
@@ -524,6 +647,9 @@ class FeederBench:
         self.gaps = 0
         self.first_gap = None
         self.streaming = False
+        self.same_link = None
+        self.unread = 0
+        self.last_pop = 0
 
     def flush(self):
         for link in self.in_flight:
@@ -536,6 +662,7 @@ class FeederBench:
         self.grant_schedule = {}
         self.last_request = None
         self.streaming = False
+        self.unread = 0
 
     async def reset(self, cycles=3):
         self.dut.rst_ni.value = 0
@@ -551,7 +678,8 @@ class FeederBench:
     def make_grant(self, window=None):
         cfg = self.cfg
         free = [link for link in range(cfg["links"]) if link not in self.in_flight]
-        link = self.rng.choice(free)
+        link = self.rng.choice(free) if self.same_link is None else self.same_link
+        self.unread += 1
         if window is None:
             window = self.rng.randint(5, cfg["max_window"])
         rows = [
@@ -563,6 +691,7 @@ class FeederBench:
             bcid=self.rng.randrange(1 << 12),
             window=window,
             bank=self.rng.randrange(2),
+            seq=self.rng.randrange(1 << 7),
             live=self.rng.randrange(1 << 16),
             flags=self.rng.randrange(1 << 8),
         )
@@ -615,6 +744,8 @@ class FeederBench:
         if request["pop"]:
             self.load_order.popleft()
             self.load_row = 0
+            self.unread -= 1
+            self.last_pop = self.cycle
 
     def check_channel(self):
         chan_valid = int(self.dut.chan_valid_o.value)
@@ -622,7 +753,7 @@ class FeederBench:
         done = int(self.dut.done_o.value)
         if not chan_valid:
             assert not pack_valid and not done
-            if self.streaming and self.expected_channels:
+            if self.streaming and (self.expected_channels or self.same_link is not None):
                 self.gaps += 1
                 if self.first_gap is None:
                     self.first_gap = self.cycle
@@ -657,11 +788,15 @@ class FeederBench:
 
         in_flight = any(when > self.cycle for when in self.grant_schedule) or grant is not None
         may_grant = limit is None or self.granted < limit
+
+        # one link again and again: the scheduler picks it two cycles after its slot was popped
+        if self.same_link is not None:
+            may_grant = may_grant and self.unread == 0 and self.cycle >= self.last_pop + 2
         if (
             int(self.dut.ready_o.value)
             and not in_flight
             and may_grant
-            and len(self.in_flight) < self.cfg["links"]
+            and (self.same_link is not None or len(self.in_flight) < self.cfg["links"])
             and self.rng.random() < grant_probability
         ):
             self.grant_schedule[self.cycle + 2] = self.make_grant(window)
@@ -709,6 +844,22 @@ async def feeder_largest_window(dut):
 
 
 @cocotb.test()
+async def feeder_same_link(dut):
+    bench = await start_feeder(dut, 25)
+    bench.same_link = 5
+    channels = bench.cfg["channels"]
+    window = min(DEFAULT_WINDOW, bench.cfg["max_window"])
+    for _ in range(3000):
+        await bench.step(window=window)
+    gaps = bench.gaps
+    await bench.drain()
+    dut._log.info(f"{bench.granted} events of one link, {gaps} gaps at W = {window}, C = {channels}")
+    assert bench.granted > 3000 // max(channels, window + 5) - 10
+    if window + 5 <= channels:
+        assert gaps == 0, f"{gaps} idle cycles, first at {bench.first_gap}"
+
+
+@cocotb.test()
 async def feeder_random_grants(dut):
     bench = await start_feeder(dut, 23)
     for _ in range(8000):
@@ -738,6 +889,8 @@ async def feeder_reset_mid_stream(dut):
 
 SCHEDULER_TESTS = [
     "sched_share_two_to_one",
+    "sched_few_links_two_pipes",
+    "sched_few_links_one_pipe",
     "sched_share_mixed_weights",
     "sched_blocked_link_isolated",
     "sched_inactive_link_drains",
@@ -747,13 +900,25 @@ SCHEDULER_TESTS = [
 
 FEEDER_TESTS = [
     "feeder_back_to_back",
+    "feeder_same_link",
     "feeder_largest_window",
     "feeder_random_grants",
     "feeder_reset_mid_stream",
 ]
 
 
-@pytest.mark.parametrize("testcase", SCHEDULER_TESTS)
+# listed in doc/known_issues.rst: a backlogged link stays bound to one pipeline, so with few links the weights split
+# per pipeline
+FEW_LINKS_XFAIL = pytest.mark.xfail(strict=True, reason="weight 2 gets about a quarter of two pipelines with four links")
+
+
+@pytest.mark.parametrize(
+    "testcase",
+    [
+        pytest.param(name, marks=FEW_LINKS_XFAIL) if name == "sched_few_links_two_pipes" else name
+        for name in SCHEDULER_TESTS
+    ],
+)
 def test_scheduler(testcase):
     run(
         "test_scheduler_unit",

@@ -911,8 +911,6 @@ def test_rejoin_live_past_wrap():
     run_health(SMALLEST, "rejoin_live_past_wrap", 109)
 
 
-# listed in doc/known_issues.rst: the weight is lost while a link is held by its own feeder
-@pytest.mark.xfail(strict=True, reason="weight 2 gets a weight-1 share with four links on one pipeline")
 def test_scheduler_weights():
     run_health(SMALLEST, "scheduler_weights", 113)
 
