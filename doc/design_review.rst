@@ -50,7 +50,7 @@ First review
      - high
      - The deficit clears only when the link has no complete event or is not
        active, and is kept, capped at one round, while the link is blocked.
-     - ``test_scheduler_unit`` (two-to-one and mixed weights), ``test_top_health::test_scheduler_weights_twelve_links``; ``test_top_health::test_scheduler_weights`` fails with four links (known issue)
+     - ``test_scheduler_unit`` (two-to-one and mixed weights), ``test_top_health::test_scheduler_weights_twelve_links``, ``test_top_health::test_scheduler_weights``
    * - 5
      - One packer receives up to 18 buffer writes for a full-raw link event
        in 12 cycles while the next link event follows at once.

@@ -17,17 +17,20 @@ weakness found by a test or by reading the design, with its reason.
        write use the new delay with no flag set. The registers should refuse
        the write while the link's builder has queue entries to pass. Not yet
        built.
-   * - Scheduler weights with few links (``test_top_health::test_scheduler_weights``, failing, marked expected to fail)
-     - A link has at most one event in a feeder and is not served again until
-       about W + C + 7 cycles after it was picked, so with four links on one
-       pipeline at C = 6 and W = 5 one link can take at most a third of the
-       pipeline. The test asks 0.40 for a link of weight 2 and sees 0.243,
-       because the four links then take strict turns. Letting the round wait
-       for the held link gives 0.40 but leaves the pipeline idle a quarter of
-       the time. Meeting the share needs a link to be served again once the
-       feeder has read its rows, which changes the feeder and the packer. The
-       specification states the limit (section Scheduling). Twelve links on
-       one pipeline give the expected 2:1.
+   * - Scheduler weights with few links on two pipelines (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]``, failing, marked expected to fail)
+     - A backlogged link stays bound to the pipeline that holds its events,
+       because it may change pipeline only when none of its events is left in
+       a feeder or a filter pipeline. With four backlogged links of weights
+       2, 1, 1 and 1 on two pipelines the links settle on one pipeline each
+       and the shares follow the pipelines more than the weights. The unit
+       test sees 0.25 for the weight-2 link against 0.40. At the top level
+       the same weights give 0.254 at C = 6 and W = 5, where a link can be
+       granted again only W + 5 cycles after its previous grant and so takes
+       at most every other turn of its feeder. At C = 12 and W = 5 they give
+       0.390 with M = 5, and 0.409 with M = 9, where a weight-1 link gets
+       0.184. These top-level runs were made outside the committed tests.
+       With four links on one pipeline, and with sixteen links on two, the
+       shares are within 5%.
    * - Rate target missed (``test_top_targets::test_rate``, reported as expected to fail when the latency is above the target)
      - ``make rate`` measures 681 cycles at the 99.9th percentile against the
        target of 640, with no busy crossing. The output moves a word every

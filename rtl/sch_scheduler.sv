@@ -163,12 +163,9 @@ module sch_scheduler
     end
   end
 
-  // Within a round the open link with the most credit goes first, so a link
-  // that was held by its feeder still spends its weight before the round
-  // ends. The largest credit is a cycle old, and an empty match falls back to
-  // every credited link. Links whose slot is being read count too, so the
-  // cycle in which such a link opens again does not see a smaller maximum,
-  // and a new round takes the largest refill. Both trees run beside the pick.
+  // Within a round the open link with the most credit goes first. The largest credit is a cycle
+  // old, so an empty match falls back to every credited link. Links being read count, and a new
+  // round takes the largest refill.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       top_credit_q <= '0;
@@ -212,11 +209,9 @@ module sch_scheduler
     end
   end
 
-  // Credits count events, because every link event costs the same C channel cycles. The round
-  // stays open while any link in it has credit, also one that waits for its own feeder. A free
-  // pipe that none of those can use goes to a link without credit, which then owes the event to
-  // its next round, up to one round of debt. The round ends when no link in it has credit or
-  // none of the pipe's links may borrow.
+  // A round stays open while any link in it has credit, even one that waits for its own feeder.
+  // A free pipe that none of those can use goes to a link that borrows from its next round, down
+  // to one round of debt.
   assign borrow = pipe_found && (credited == '0) && round_open && (borrowers != '0);
   assign new_round = pipe_found && (credited == '0) && !borrow;
   always_comb begin
