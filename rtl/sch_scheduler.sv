@@ -266,17 +266,23 @@ module sch_scheduler
     end
   end
 
-  // events in feeders, and the feeder that holds them
+  // links held by a feeder
+  always_comb begin
+    done_mask = '0;
+    for (int p = 0; p < Pipes; p++) begin
+      if (feeder_done_i[p]) begin
+        done_mask[LinkIdxW'(feeder_done_link_i[p])] = 1'b1;
+      end
+    end
+  end
+
+  // slots read, and events whose last result has left the pipeline
   always_comb begin
     read_mask   = '0;
-    done_mask   = '0;
     result_mask = '0;
     for (int p = 0; p < Pipes; p++) begin
       if (feeder_read_i[p]) begin
         read_mask[LinkIdxW'(feeder_read_link_i[p])] = 1'b1;
-      end
-      if (feeder_done_i[p]) begin
-        done_mask[LinkIdxW'(feeder_done_link_i[p])] = 1'b1;
       end
       if (result_done_i[p]) begin
         result_mask[LinkIdxW'(result_done_link_i[p])] = 1'b1;
