@@ -1,7 +1,6 @@
 from collections import deque
 
 import cocotb
-import pytest
 from cocotb.triggers import Timer
 
 from model.rod_model import (
