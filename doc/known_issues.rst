@@ -10,13 +10,6 @@ weakness found by a test or by reading the design, with its reason.
 
    * - Issue
      - Reason
-   * - Delay write to a disabled link with held events (``test_top_regs::test_delay_write_disabled``, failing, marked expected to fail)
-     - The registers refuse the write as the specification requires, but the
-       model still takes a delay change to any link that is not active, so the
-       test fails on the model's prediction of PSLVERR. The model must refuse
-       the change while an event whose live mask includes the link waits for
-       the strobe that writes its last row, and leave the outcome open from
-       that strobe until the link's fragment of the event has been sent.
    * - Delay write meeting a rejoin
      - A link quarantined by its score or a stuck run, with auto-rejoin set
        and force quarantine clear, can rejoin in the cycle in which a delay

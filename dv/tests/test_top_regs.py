@@ -672,7 +672,6 @@ def test_delay_write_quarantined():
     run_regs(DEFAULT, "delay_write_quarantined", 137)
 
 
-@pytest.mark.xfail(strict=True, reason="the model takes a delay write to a disabled link that still holds events")
 def test_delay_write_disabled():
     run_regs(DEFAULT, "delay_write_disabled", 149)
 
