@@ -1,5 +1,4 @@
 import cocotb
-import pytest
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from model.rod_model import (
