@@ -166,3 +166,76 @@ Second review
      - One rule: when u is not positive or is below the minimum amplitude,
        the phase is zero and invalid, and the correction uses a zero phase.
      - ``test_top_review::test_negative_and_small_pulses``, ``test_filter_pipe`` (corners)
+
+Review of the scheduler release and the output order
+----------------------------------------------------
+
+Two targets were missed by the first design: the rate target, because per-link
+deficit round robin at the output let fragments of later accepts pass a
+waiting one, and the scheduler weights with few links, because a link was held
+until its last channel had left the feeder. The plan was changed so that the
+output sends the complete fragment of the oldest accept first, a link is
+granted again to its own feeder once its rows are read, a delay write is
+refused while the link still has events to build, and the output FIFOs move to
+macros. The change was reviewed by one reviewer who had only the requirements
+and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - C = 12, W = 7, one link backlogged. Its next event is read into the
+       load buffer of feeder p while p still sends the previous one. When the
+       last channel of the previous event leaves, the link looks free for
+       either feeder, and feeder q takes the event after next while the next
+       one is still in p. Both packers then write the link's record FIFO in
+       one cycle, raw words leave out of event order, and both charge one
+       token bucket.
+     - high
+     - A per-link count of events in the feeders and the filter pipelines,
+       and the feeder the link is bound to. The link is granted again to its
+       own feeder once that feeder has read its rows, and to either feeder
+       only when the count is zero.
+     - Assertions in ``sch_top`` (no link has channels in two pipelines, no
+       link FIFO has two writers in a cycle), ``test_top_regrant::test_one_link_two_pipelines``,
+       ``test_scheduler_unit`` (bound feeder)
+   * - 19
+     - Weights 2, 1, 1, 1 at C = 6 and W = 5 on two pipelines. The feeders
+       free alternately, the weight-2 link is bound to one of them and is
+       skipped when the other frees, so the credit it keeps is never spent
+       and its share stays 0.25 instead of 0.40.
+     - medium
+     - A link that waits only for its own feeder keeps its turn in the round,
+       and a feeder that it cannot use goes to the next eligible link.
+     - ``test_top_health::test_scheduler_weights`` (one pipeline, passes),
+       ``test_top_regrant::test_weights_at_defaults`` (passes),
+       ``test_top_regrant::test_weights_two_pipelines`` (fails, listed in the
+       known issues)
+   * - 20
+     - A link runs with D = 5, is disabled and drained, D is written to 2 and
+       the link is enabled. The slots of three crossings are never rewritten,
+       and accepts 100 crossings later have windows that cover them.
+     - high
+     - Already handled by the design: every enable is a join, with the
+       clean-since crossing at the first crossing written after the enable.
+       A delay write is now also refused while the link has events left to
+       build.
+     - ``test_top_delay::test_lower_delay_skips_rows``,
+       ``test_top_delay::test_delay_write_with_queued_events``,
+       ``test_top_regs::test_delay_write_quarantined``
+   * - 21
+     - A one-cycle choice among 16 head fragments by a 7-bit modular age,
+       with a round-robin tie-break, takes 3.3 to 4.2 ns, over the 3.125 ns
+       cycle.
+     - medium
+     - The pick is made in two registered stages over the current packet,
+       a registered older-than matrix and then a registered winner.
+     - ``make synth-unit-sch_out_arbiter`` (positive setup slack at the slow
+       corner), ``test_top_order::test_short_packets_back_to_back``,
+       ``test_output_unit`` (back-to-back packets)
