@@ -19,7 +19,7 @@ weakness found by a test or by reading the design, with its reason.
        under both delays. Setting force quarantine before the write avoids
        it. Refusing the write while the link could rejoin within two cycles
        would close it, which is a change of the register rule.
-   * - Scheduler weights with few links on two pipelines (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]``, failing, marked expected to fail)
+   * - Scheduler weights with few links on two pipelines (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]`` and ``test_top_regrant::test_weights_two_pipelines``, failing, marked expected to fail)
      - A backlogged link stays bound to the pipeline that holds its events,
        because it may change pipeline only when none of its events is left in
        a feeder or a filter pipeline. With four backlogged links of weights
