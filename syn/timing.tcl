@@ -142,21 +142,19 @@ proc report_modules {title fanout_limit} {
 }
 
 set fanout_limit 64
-set wide_drivers [report_modules "worst path of each module" $fanout_limit]
+report_modules "worst path of each module, unbuffered" $fanout_limit
 
-# Placement will put buffer trees on these nets, so the paths behind them are shown as well. The
-# false paths below exist only for this last report, after every figure above.
-if {[llength $wide_drivers] > 0} {
-  puts "nets of more than $fanout_limit loads on those paths:"
-  foreach pin $wide_drivers {
-    puts "  [get_full_name $pin]"
-    set_false_path -through $pin
-  }
-  puts [format "worst slack without those nets: %.1f ps" [worst_slack -max]]
-  report_modules "worst path of each module without those nets" $fanout_limit
-}
+# Synthesis leaves high-fanout nets on a single gate, such as the crossing tick with about 170 loads
+# on one inverter. The flow puts buffer trees on them after placement, so repair_design does the
+# same here before the timing that decides, and both results are reported.
+set_max_fanout 24 [current_design]
+repair_design
+set buffered_wns [worst_slack -max]
+puts [format "worst slack after buffering: %.1f ps" $buffered_wns]
+puts [format "total negative slack after buffering: %.1f ps" [total_negative_slack -max]]
+report_modules "worst path of each module, buffered" $fanout_limit
 
-if {$wns < 0} {
+if {$buffered_wns < 0} {
   puts "setup fails at the slow corner"
   exit 1
 }
