@@ -2,7 +2,11 @@ SHELL := /bin/bash
 
 VENV ?= .venv
 PYTEST ?= $(VENV)/bin/pytest
-JOBS ?= $(shell n=$$(nproc); echo $$(( n > 6 ? 6 : n )))
+JOBS ?= $(shell nproc)
+COVERAGE ?= 0
+
+# cocotb starts Python code coverage when COVERAGE is in its environment
+unexport COVERAGE
 
 FILE_LIST := rtl/sch_top.f
 TB_TOP := dv/tb/sch_tb_top.sv
@@ -12,9 +16,10 @@ SMALL := LINKS=4 CHANNELS=6 MAX_WINDOW=5 SAMPLE_W=10 PIPES=1
 VERILATOR_LINT := verilator --lint-only -Wall $(WAIVERS) -F $(FILE_LIST)
 SLANG := slang -q -Werror -F $(FILE_LIST)
 
-.PHONY: ci lint elab test accuracy formal coverage rate isolation mutants
+.PHONY: ci lint elab test test-coverage accuracy formal coverage rate isolation mutants
 
-ci: lint elab test formal mutants coverage
+# the suite runs once, with coverage, and the coverage step reports from its data
+ci: lint elab test-coverage formal mutants coverage
 
 lint:
 	$(VERILATOR_LINT) --top-module sch_top
@@ -28,8 +33,14 @@ elab:
 	mkdir -p build
 	TMPDIR=/tmp yosys -q -l build/elab.log syn/elab.ys
 
+COVERAGE_DIR := build/coverage
+
 test:
-	$(PYTEST) dv/tests -n $(JOBS)
+	$(if $(filter 1,$(COVERAGE)),rm -rf $(COVERAGE_DIR))
+	SCH_COVERAGE=$(COVERAGE) $(PYTEST) dv/tests -n $(JOBS) --dist worksteal
+
+test-coverage:
+	$(MAKE) test COVERAGE=1
 
 accuracy:
 	$(PYTEST) dv/tests/test_filter_pipe.py -k test_filter_accuracy -s
@@ -46,14 +57,8 @@ formal:
 	  -F dv/formal/sch_random_formal.f
 	build/formal/sim/Vsch_random_formal +verilator+seed+1 +verilator+rand+reset+2
 
-COVERAGE_DIR := build/coverage
-
-# the report runs even when a test fails, and either failure fails the target
 coverage:
-	rm -rf $(COVERAGE_DIR)
-	SCH_COVERAGE=1 $(PYTEST) dv/tests -n $(JOBS); tests=$$?; \
-	$(VENV)/bin/python dv/coverage/report.py --data $(COVERAGE_DIR); report=$$?; \
-	exit $$((tests || report))
+	$(VENV)/bin/python dv/coverage/report.py
 
 rate:
 	TARGET_RUN=full $(PYTEST) dv/tests/test_top_targets.py::test_rate dv/tests/test_top_targets.py::test_full_raw -n 2 -rA

@@ -15,16 +15,20 @@ WAIVERS = ROOT / "rtl" / "lint" / "verilator.vlt"
 SIM_ROOT = ROOT / "build" / "sim"
 COVERAGE_ROOT = ROOT / "build" / "coverage"
 COVER_POINTS = ROOT / "dv" / "coverage"
+COVERAGE_WAIVERS = COVER_POINTS / "waivers.vlt"
 PYTHON_PATH = [ROOT / "dv" / "tests", ROOT / "dv"]
 
 BUILD_JOBS = 2
 
 # Verilator 5.052 has crashed now and then with an internal fault while verilating on several
-# threads, so verilation runs on one thread and the C++ compile keeps its jobs.
+# threads, so verilation runs on one thread. The generated C++ is still grouped into several files,
+# because -j 1 would put it into one file that a single compiler job takes two minutes over.
 BUILD_ARGS = [
     "--assert",
-    "-j",
+    "--verilate-jobs",
     "1",
+    "--output-groups",
+    "4",
     "--x-assign",
     "unique",
     "--x-initial",
@@ -101,6 +105,8 @@ def run(
 
     simulator = cocotb_runner.get_runner("verilator")
     control_files = [cocotb_runner.VerilatorControlFile(WAIVERS)]
+    if COVERAGE:
+        control_files.append(cocotb_runner.VerilatorControlFile(COVERAGE_WAIVERS))
     if ports_only:
         simulator = PortsOnlyVerilator()
         control_files.append(cocotb_runner.VerilatorControlFile(build_dir / "public.vlt"))
