@@ -1,109 +1,114 @@
 Coverage
 ========
 
-Code coverage is collected by Verilator over the whole test suite. ``make
-coverage`` runs every test in ``dv/tests`` with ``SCH_COVERAGE=1`` set. The
-test runner then builds each simulation with ``--coverage-line`` and
-``--coverage-user``, adds the cover points of ``dv/coverage`` to every build
-that contains ``sch_pkg``, and has each run write its own data file into
-``build/coverage``. Coverage builds get their own build folders, so they never
-replace the builds of ``make test``.
+Code coverage is collected by Verilator in the same run of the test suite
+that checks the design, and the figures are those that ``verilator_coverage``
+reports for the merged data. ``make ci`` runs the suite once in this way, so
+no test is run a second time for coverage.
 
-After the tests, ``dv/coverage/report.py`` merges the data files with
-``verilator_coverage``, writes annotated sources into
-``build/coverage/report/annotated``, applies ``dv/coverage/exclusions.txt``
-and prints the figures of every RTL file. The target fails when a test fails,
-when line or branch coverage of the RTL as a whole is below 90%, when a cover
-point is never hit, or when an exclusion matches no coverage point. Files
-below 90% are marked in the printed table but do not fail the target on their
-own. The report also lists every line and branch that was not reached.
+Collection
+----------
+
+``make test COVERAGE=1`` runs every test in ``dv/tests``. The test runner
+then builds each simulation with ``--coverage-line`` and ``--coverage-user``,
+adds the cover points of ``dv/coverage`` to every build that contains
+``sch_pkg`` and passes the waiver file ``dv/coverage/waivers.vlt`` to
+Verilator. Each simulation run writes its own data file into
+``build/coverage``, which is emptied when the run starts. Coverage builds
+get their own build folders, so they never replace the builds of a plain
+``make test``.
+
+``make coverage`` runs no test. It merges the data files with
+``verilator_coverage`` into ``build/coverage/report/merged.dat``, writes an
+lcov file (``coverage.info``) and sources annotated with every point
+(``annotated/``), and prints Verilator's summary and the hits of every cover
+point. The target fails in any of these cases:
+
+* there is no data file, or the data holds no line, branch or cover point;
+* the line or the branch figure is below 90%;
+* a cover point has no hit and no waiver;
+* a line waiver no longer sits on the source text that it names.
 
 Measures
 --------
 
-Verilator places a line point on every statement of a procedural block or
-function, and branch points on both arms of every ``if`` and ``?:``, on every
-arm of an ``else if`` chain and on every case item. The script counts all of
-these decision points as branches. Continuous assignments carry no point, so
-they are not counted as lines. Toggle, expression and FSM coverage were not
-measured.
+The figures are Verilator's own. Verilator keeps one set of points for each
+hierarchy path of each module variant, and the instances of a generate loop
+share one set (``g_link[*].u_ingress``). A unit that is simulated in its own
+testbench and at the top level therefore has a set of points for each, and
+the two sets count apart. Points of the same path are summed over
+all runs. Line points are placed on every statement block, on the arms of
+``else if`` chains and on every case item. Branch points are placed on both
+arms of the other ``if`` statements and of every ``?:``, in continuous
+assignments as well. A continuous assignment without ``?:`` carries no point.
+Toggle, expression and FSM coverage are not measured.
 
-Points of every instance and every build fold onto their source position, so
-a line or branch counts as covered when any instance in any test reached it. A
-line is covered when any point on it was reached. Only the files of
-``rtl/sch_top.f`` are counted. The reciprocal table (``sch_recip_table.sv``)
-is a constant and carries no point.
+Only the RTL is counted. The testbench wrappers of ``dv/tb`` and the checker
+modules of ``dv/coverage`` are switched off by waivers. A waiver of Verilator
+removes line and branch points but leaves cover properties in place, so the
+cover points of the checker modules are still counted.
 
 Results
 -------
 
-The figures below were measured with ``make coverage`` over the 88 tests of
-the suite, which made 77 simulation runs. Of the tests, 86 passed, one failed
-on its latency target (``test_top_targets::test_rate``, 691 cycles at the
-99.9th percentile against 640) and one failed as expected
-(``test_top_health::test_scheduler_weights``, listed in the known issues).
-The data of both runs is included. The run took 28 minutes with four workers
-on the shared eight-core machine, at a load average of 8 to 15.
+The figures below were measured with ``make test COVERAGE=1 JOBS=2`` and
+``make coverage``, on the design as it was before the accept sequence number
+was added to the event descriptor. The suite gave 88 passed tests and 2
+expected failures in 79 simulation runs. The figures have not been measured
+again since that change, because 17 tests of the suite have failed since then.
 
-=========================  ===========  ======  ========  =========  ======  ========
-File                             Lines   Share  Excluded   Branches   Share  Excluded
-=========================  ===========  ======  ========  =========  ======  ========
-``sch_pkg.sv``                    none                12       none                 0
-``sch_ram_1p.sv``                6 / 6  100.0%         0      4 / 4  100.0%         0
-``sch_ram_1r1w.sv``              6 / 6  100.0%         0      4 / 4  100.0%         0
-``sch_fifo.sv``                17 / 17  100.0%         0    15 / 15  100.0%         0
-``sch_reset_sync.sv``            7 / 7  100.0%         0      2 / 2  100.0%         0
-``sch_regs.sv``              280 / 280  100.0%         2    88 / 88  100.0%         2
-``sch_trigger_sync.sv``      181 / 181  100.0%         0    46 / 46  100.0%         0
-``sch_accept_queue.sv``        33 / 33  100.0%         0    15 / 15  100.0%         0
-``sch_link_ingress.sv``      129 / 129  100.0%         0    51 / 51  100.0%         0
-``sch_event_builder.sv``     105 / 105  100.0%         0    51 / 51  100.0%         0
-``sch_scheduler.sv``         116 / 116  100.0%         0    45 / 45  100.0%         0
-``sch_feeder.sv``              85 / 85  100.0%         1    42 / 42  100.0%         1
-``sch_filter_pipe.sv``         78 / 78  100.0%         0      4 / 4  100.0%         0
-``sch_filter_mac.sv``            6 / 6  100.0%         0      2 / 2  100.0%         0
-``sch_filter_sum.sv``            4 / 4  100.0%         0       none                 0
-``sch_filter_phase.sv``        51 / 53   96.2%         0      6 / 7   85.7%         0
-``sch_recip.sv``               65 / 65  100.0%         0    12 / 12  100.0%         0
-``sch_recip_table.sv``            none                 0       none                 0
-``sch_filter_quality.sv``      49 / 49  100.0%         0      9 / 9  100.0%         0
-``sch_filter_energy.sv``       66 / 66  100.0%         0      5 / 5  100.0%         0
-``sch_coef_store.sv``          45 / 45  100.0%         0    12 / 12  100.0%         0
-``sch_packer.sv``            124 / 124  100.0%         0    39 / 39  100.0%         0
-``sch_raw_credit.sv``          13 / 13  100.0%         0      8 / 8  100.0%         0
-``sch_out_arbiter.sv``       128 / 128  100.0%         0    49 / 49  100.0%         0
-``sch_out_buffer.sv``          24 / 24  100.0%         0    16 / 16  100.0%         0
-``sch_top.sv``                 10 / 10  100.0%         0      2 / 2  100.0%         0
-Total                      1628 / 1630   99.9%        15  527 / 528   99.8%         3
-=========================  ===========  ======  ========  =========  ======  ========
+=============================  =======  =======  ======  ======
+Measure                        Covered    Total   Share  Target
+=============================  =======  =======  ======  ======
+Line points                      1,302    1,302  100.0%     90%
+Branch points                    1,950    1,956   99.7%     90%
+Cover points                        34       34    100%    100%
+=============================  =======  =======  ======  ======
 
-Both targets are met. Verilator's own summary of the merged data, which
-counts every instance apart, applies no exclusion and includes the checker
-modules of the cover points, gives 99.2% of the line points and 99.7% of the
-branch points.
+Verilator also prints a user figure of 64 of 69 (92.8%). It counts each cover
+point once for every hierarchy path that holds it, and five paths of cover
+points that were hit elsewhere have no hit of their own. The target applies
+to the cover points summed over their paths.
 
-One branch and its two lines were not reached. In ``sch_filter_phase.sv`` the
-last arm of the phase clamp (``tau > PhaseMax``) sets the phase to its largest
-value when t lies within 2^7 LSB (2^-9 ns) of the top of its range, where
-rounding to 2^-8 ns would carry tau past 2^15 - 1. No test places a phase in
-that band just under 128 ns. The arm can be reached, so it is not excluded.
+The six branch points that were not reached are listed below.
 
-Exclusions
-----------
+* In ``sch_filter_phase.sv`` the last arm of the phase clamp (``tau`` above
+  ``PhaseMax``) was reached on none of its three paths (the filter testbench,
+  and the top level with one and with two pipelines). The arm sets the phase
+  to its largest value when t lies within 2^7 LSB of the top of its range, and
+  no test places a phase there. It can be reached, so it is not waived.
+* In ``sch_link_ingress.sv`` the saturating counter that holds at its largest
+  value was reached at the top level but not in the link unit testbench.
+* In ``sch_out_arbiter.sv`` the ``clash`` arm was reached in the output unit
+  testbench but not at the top level.
+* In ``sch_trigger_sync.sv`` the arm for a strobe gap counter that has reached
+  its largest value was reached at the top level but not in the unit
+  testbench.
 
-Each line of ``dv/coverage/exclusions.txt`` names a file, then a line number,
-a range or a ``/pattern/`` that is matched against the source text, and then
-the reason. An exclusion removes every point that starts on a named line, and
-a line whose points are all removed no longer counts.
+Waivers
+-------
 
-=================  =================================  ===============================================================
-File               Item                               Reason
-=================  =================================  ===============================================================
-``sch_pkg.sv``     the six size functions             called only during elaboration, with build parameters
-``sch_regs.sv``    default item of the APB state      the state takes only the three values of ``apb_state_e``
-``sch_regs.sv``    default item of the link write     only writable link words are written, and each has its own item
-``sch_feeder.sv``  default item of the pending state  the state takes only the three values of ``pend_state_e``
-=================  =================================  ===============================================================
+Every waiver is a ``coverage_off`` line of ``dv/coverage/waivers.vlt`` with
+its reason in a comment above it. A waiver given by line number carries the
+text of that line in a trailing comment, and ``make coverage`` fails when the
+text is no longer on that line, so a moved waiver cannot hide another
+statement.
+
+==================  ==============================  ==============================================================
+File                Item                            Reason
+==================  ==============================  ==============================================================
+``dv/tb/*``         every line                      testbench wrappers, not RTL
+``dv/coverage/*``   every line                      checker modules of the cover points, not RTL
+``sch_pkg.sv``      the six size functions          evaluated only during elaboration, with build parameters
+``sch_regs.sv``     default item of the APB state   the state takes only the three values of ``apb_state_e``
+``sch_regs.sv``     default item of the link write  only writable link words are written, and each has its own item
+``sch_feeder.sv``   default item of the pending     the state takes only the three values of ``pend_state_e``
+                    state
+==================  ==============================  ==============================================================
+
+A cover point cannot be switched off by a Verilator waiver. A cover point
+that may stay at zero hits is named with its reason in
+``WAIVED_COVER_POINTS`` of ``dv/coverage/report.py``. None is waived.
 
 Cover points
 ------------
@@ -126,7 +131,7 @@ accept_on_full_queue            ``sch_trigger_sync``   an accept dropped on a fu
 queue_busy_level                ``sch_trigger_sync``   the accept queue at its busy level while enabled                     10,774
 event_id_jump                   ``sch_trigger_sync``   a queued accept whose event ID differs from the announced one           468
 bank_swap                       ``sch_trigger_sync``   an accept that takes the other bank                                      25
-irregular_strobe                ``sch_trigger_sync``   an irregular strobe                                                       9
+irregular_strobe                ``sch_trigger_sync``   an irregular strobe                                                      10
 window_before_irregular_strobe  ``sch_trigger_sync``   an event whose window starts before an irregular strobe                  57
 link_joins                      ``sch_trigger_sync``   an event that ends the joining of a link                                137
 second_frame_in_crossing        ``sch_link_ingress``   a crossing closed after a second frame                                  740
@@ -142,7 +147,7 @@ window_at_oldest_row            ``sch_event_builder``  a window copied from the 
 derandomizer_full               ``sch_event_builder``  a live event waiting for a derandomizer slot                      1,849,716
 negative_amplitude              ``sch_filter_pipe``    a channel with a negative energy and an invalid phase               124,189
 amplitude_below_minimum         ``sch_filter_pipe``    a channel with a positive energy below the minimum amplitude        156,772
-full_scale_sample               ``sch_filter_pipe``    a channel with a sample at full scale                                52,052
+full_scale_sample               ``sch_filter_pipe``    a channel with a sample at full scale                                53,588
 raw_dropped_on_credit           ``sch_packer``         raw samples dropped for lack of credit                               14,593
 raw_dropped_on_room             ``sch_packer``         raw samples dropped for lack of raw buffer room                          31
 record_buffer_short             ``sch_out_arbiter``    a record FIFO without room for one fragment                         476,156

@@ -58,22 +58,45 @@ The ports, fragment format, arithmetic and registers are specified in
 
 ## Running
 
-The test command is `make ci`, which runs `make lint`, `make elab`,
-`make test`, `make formal`, `make mutants` and `make coverage`. `.ci/run` installs the Python packages into `.venv` and calls it.
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 and
-cocotb 2.1.
+The test command is `make ci`. It runs `make lint` and `make elab`, then the
+test suite once with coverage collected (`make test COVERAGE=1`), then
+`make formal` and `make mutants`, and last `make coverage`, which reports
+from the data of that one test run. `.ci/run` installs any missing Debian
+packages, creates `.venv` with the Python packages pinned in
+`dv/requirements.txt`, calls `make ci` and repeats the summary line of the
+test suite at the end. The tools are Verilator 5.052, slang, Yosys with
+`read_slang`, SymbiYosys, eqy, Python 3.11 and cocotb 2.1.
+
+Tests and mutants run `JOBS` at a time, which is the number of cores unless
+it is given (for example `make test JOBS=2` on a shared machine).
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang at the default and the smallest build |
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level cocotb tests with assertions on |
+| `make test COVERAGE=1` | the same tests built with line, branch and cover-point coverage |
+| `make coverage` | the coverage figures and targets, from the data of the last `make test COVERAGE=1` |
 | `make accuracy` | accuracy of the filter pipeline against the float64 model |
 | `make rate` | latency at a 1 MHz Poisson accept rate, 5,000 accepts, and full raw readout |
 | `make isolation` | latency and output shares with one bad, hot link and the output at 50% |
-| `make coverage` | the test suite with line, branch and cover-point coverage |
 | `make formal` | SymbiYosys proofs of ordering, ownership and progress |
 | `make mutants` | the mutant table run against the tests that must catch each mutant |
+
+The steps of `make ci` took the times below with `JOBS=2` on an eight-core
+machine shared with other work (load average about 18). They were measured
+on the design as it was before the accept sequence number was added to the
+event descriptor, when 88 tests passed and 2 failed as expected.
+
+| Step | Time |
+|---|---|
+| `make lint` | 6 s |
+| `make elab` | 7 s |
+| `make test COVERAGE=1` | 31 min 46 s |
+| `make formal` | 1 min 30 s |
+| `make mutants` | 17 min 34 s |
+| `make coverage` | 2 s |
+| `make ci` | 51 min 5 s |
 
 ## Measured results
 
