@@ -101,7 +101,7 @@ def run_mutant(mutant, timeout):
     return {"id": mutant.ident, "result": result, "seconds": seconds}
 
 
-def run_equivalence(mutant, timeout):
+def run_equivalence(mutant, timeout, jobs):
     """Prove the mutated unit equivalent to the design's with eqy."""
     folder = WORK / mutant.ident
     if not prepare(folder, mutant):
@@ -121,7 +121,8 @@ def run_equivalence(mutant, timeout):
 
     # abc inside yosys hangs on a long TMPDIR
     environment = dict(os.environ, TMPDIR="/tmp")
-    code, seconds = execute(["eqy", "-f", "equivalence.eqy"], folder, "eqy.log", environment, timeout)
+    command = ["eqy", "-j", str(jobs), "-f", "equivalence.eqy"]
+    code, seconds = execute(command, folder, "eqy.log", environment, timeout)
     text = (folder / "eqy.log").read_text(errors="replace")
     if code is None:
         result = "timeout"
@@ -155,9 +156,11 @@ def main():
     tests = [] if args.no_baseline else sorted({mutant.test for mutant in to_run})
     WORK.mkdir(parents=True, exist_ok=True)
 
+    # A proof takes far longer than a simulation and its partitions run serially by default, so
+    # proofs start first and get the jobs of the pool for their partitions.
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        runs = [pool.submit(run_equivalence, mutant, args.timeout, args.jobs) for mutant in to_prove]
         baselines = [pool.submit(run_baseline, test, args.timeout) for test in tests]
-        runs = [pool.submit(run_equivalence, mutant, args.timeout) for mutant in to_prove]
         runs += [pool.submit(run_mutant, mutant, args.timeout) for mutant in to_run]
         baseline_results = [future.result() for future in baselines]
         results = {result["id"]: result for result in (future.result() for future in runs)}
