@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import re
+import shutil
 import subprocess
 import sys
 from collections import defaultdict
@@ -39,7 +40,8 @@ def main() -> int:
         print(f"no coverage data in {DATA}, run make test COVERAGE=1 first", file=sys.stderr)
         return 1
 
-    REPORT.mkdir(parents=True, exist_ok=True)
+    shutil.rmtree(REPORT, ignore_errors=True)
+    REPORT.mkdir(parents=True)
     command = ["verilator_coverage", "--write", str(REPORT / "merged.dat"), "--write-info", str(REPORT / "coverage.info")]
     subprocess.run(command + [str(run) for run in runs], check=True)
     annotated = REPORT / "annotated"
