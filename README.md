@@ -98,6 +98,10 @@ event descriptor, when 88 tests passed and 2 failed as expected.
 | `make coverage` | 2 s |
 | `make ci` | 51 min 5 s |
 
+The mutant step was timed before the equivalence proofs were started first
+and given parallel jobs. Alone, that change took the longest proof from
+608 s to 327 s.
+
 ## Measured results
 
 Each figure names the make target that measured it. The targets are those of
