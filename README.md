@@ -98,6 +98,9 @@ event descriptor, when 88 tests passed and 2 failed as expected.
 | `make coverage` | 2 s |
 | `make ci` | 51 min 5 s |
 
+A plain `make test` took 19 min 18 s under the same conditions. Before the
+suite ran once, `make ci` ran it both plain and with coverage.
+
 The mutant step was timed before the equivalence proofs were started first
 and given parallel jobs. Alone, that change took the longest proof from
 608 s to 327 s.
