@@ -5,7 +5,7 @@ The rate and isolation targets of the requirements are measured on the
 full-size block in the top-level testbench, and the three invariants are
 checked on every run. The block is built at the default configuration (16
 links, 12 channels, maximum window 9, 10-bit samples, two pipelines, record and
-raw FIFOs of 32 words) and runs with W = 7 and a window offset of -3. Each
+raw FIFOs of 64 words) and runs with W = 7 and a window offset of -3. Each
 figure below names the make target that measured it. The targets are those of
 the requirements and are not adjusted to the results.
 
@@ -112,9 +112,9 @@ word of its last fragment.
 ========================================  =======  =====  =====  =====  ======  =====
 Run                                       Accepts  Mean   50th   99th   99.9th  Max
 ========================================  =======  =====  =====  =====  ======  =====
-Rate, 5% occupancy                        4,996    234    200    519    681     775
-Ideal output, same accepts and words      4,996    155    123    382    543     633
-Full raw                                  5,044    575    497    1,490  1,830   2,063
+Rate, 5% occupancy                        4,996    232    200    455    605     688
+Ideal output, same accepts and words      4,996    155    123    378    528     611
+Full raw                                  5,044    543    462    1,444  1,788   2,058
 Ideal output, same accepts and words      5,044    466    385    1,367  1,711   1,981
 ========================================  =======  =====  =====  =====  ======  =====
 
@@ -126,21 +126,20 @@ Crossings with ``busy_o`` high                     0                0
 Accepts held back by busy                          0                0
 Fragments                                          79,936           80,704
 Events of bank 0 and bank 1                        2,498 and 2,498  2,522 and 2,522
-Channels that requested raw data                   5.26%            100%
-Raw channels shipped                               45,743           968,448
-Raw channels dropped                               4,718            0
+Channels that requested raw data                   5.27%            100%
+Raw channels shipped                               45,789           968,448
+Raw channels dropped                               4,799            0
 Slowest accepts (at or above the 99.9th)           5                6
 Cycles without a transfer while they waited        0                0
-Fragments of later accepts sent while they waited  61               35
+Fragments of later accepts sent while they waited  0                0
 =================================================  ===============  ===============
 
-The rate target is missed. The run has no busy, which meets the first half of
-the target, but the 99.9th percentile is 681 cycles against 640. The output
-sent a word in every cycle while each of the five slowest accepts waited, so
-the tail is set by the load on the output. In that time 61 fragments of later
-accepts left before the last fragment of a slower one, because the arbiter
-serves links rather than events. The ideal output reaches 543 cycles with the
-same accepts and words.
+The rate target is met. The run has no busy, and the 99.9th percentile is 605
+cycles against 640. The output sent a word in every cycle while each of the
+five slowest accepts waited, and no fragment of a later accept left before
+their last fragments, because the output sends the oldest accept first. The
+remaining distance to the ideal output (528 cycles) is the time from the
+accept to the first complete fragment, which the ideal output does not have.
 
 At the default credit a link earns 40 bits between two accepts on average,
 while the raw requests average 44 bits a link event, so 9% of the raw
@@ -151,23 +150,21 @@ Isolation
 ~~~~~~~~~
 
 ``make isolation`` runs the baseline and the loaded run, each with 5,000
-planned accepts. Both runs issued 5,028 accepts. In each, busy held back the
-same three accepts (in crossings 150,271, 150,412 and 150,421), so the two
-runs carry the same events. Busy comes from the throttled output, which is
-loaded to about 75% of its capacity, and is not part of the isolation target.
+planned accepts. Both runs issued 5,031 accepts, none held back by busy, so
+the two runs carry the same events.
 
 =========================================  ==============  =======================
 Figure                                     Baseline        Link 5 erroring and hot
 =========================================  ==============  =======================
-Crossings with ``busy_o`` high             190             120
-``BUSY_XINGS`` summed over the links       397             314
-Mean latency of an accept                  822             819
-99.9th percentile latency of an accept     3,203           3,127
+Crossings with ``busy_o`` high             0               0
+``BUSY_XINGS`` summed over the links       0               0
+Mean latency of an accept                  691             690
+99.9th percentile latency of an accept     3,175           3,177
 Link 5 frame errors                        0               2,023
-Link 5 BCID slips                          0               2,049
+Link 5 BCID slips                          0               2,047
 Link 5 missing frames                      0               1,903
-Link 5 raw channels shipped                2,859           2,884
-Link 5 raw channels dropped                357             57,452
+Link 5 raw channels shipped                2,853           2,884
+Link 5 raw channels dropped                228             57,488
 Links quarantined                          none            none
 =========================================  ==============  =======================
 
@@ -177,30 +174,31 @@ the baseline. Link 5 is the erroring link and is not judged.
 ====  ======  ========  =====  =====  ========  =====
 Link  Mean    Baseline  Ratio  99th   Baseline  Ratio
 ====  ======  ========  =====  =====  ========  =====
-0     588.1   582.0     1.010  2,280  2,269     1.005
-1     553.0   558.5     0.990  2,147  2,030     1.058
-2     577.7   569.7     1.014  2,174  2,091     1.040
-3     603.7   596.0     1.013  2,253  2,179     1.034
-4     575.1   568.9     1.011  2,251  2,176     1.034
-5     510.3   541.3     0.943  1,966  2,120     0.927
-6     569.2   561.0     1.015  2,106  2,115     0.996
-7     589.9   588.6     1.002  2,195  2,223     0.987
-8     563.6   582.2     0.968  2,141  2,342     0.914
-9     576.2   580.8     0.992  2,131  2,225     0.958
-10    569.4   570.4     0.998  2,117  2,111     1.003
-11    584.9   595.9     0.982  2,249  2,202     1.021
-12    593.6   573.4     1.035  2,162  2,157     1.002
-13    582.2   575.7     1.011  2,280  2,255     1.011
-14    568.2   584.7     0.972  2,120  2,194     0.966
-15    581.4   579.6     1.003  2,210  2,207     1.001
+0     463.5   464.7     0.997  2,105  2,107     0.999
+1     478.6   479.9     0.997  2,117  2,119     0.999
+2     493.7   495.0     0.997  2,137  2,139     0.999
+3     508.8   510.0     0.998  2,152  2,154     0.999
+4     523.8   525.1     0.998  2,163  2,164     1.000
+5     538.9   540.1     0.998  2,174  2,176     0.999
+6     553.9   555.2     0.998  2,183  2,187     0.998
+7     569.1   570.3     0.998  2,191  2,196     0.998
+8     584.1   585.3     0.998  2,203  2,211     0.996
+9     599.3   600.5     0.998  2,226  2,226     1.000
+10    614.3   615.6     0.998  2,236  2,236     1.000
+11    629.5   630.7     0.998  2,252  2,258     0.997
+12    644.6   645.8     0.998  2,264  2,274     0.996
+13    659.7   660.9     0.998  2,276  2,284     0.996
+14    674.8   676.0     0.998  2,294  2,294     1.000
+15    689.9   691.1     0.998  2,308  2,308     1.000
 ====  ======  ========  =====  =====  ========  =====
 
-The isolation target is met. Every other link's mean latency is within 3.5%
-of its baseline and its 99th percentile within 8.6%. Every link sent 5,027
-fragments between the first and the last accept, which is a departure of 0%
-from an equal share. The 15 links that behave alike sent 37,909 to 37,992
-words each, within 0.15% of equal, and link 5 sent 35,189 header and record
-words.
+The isolation target is met. Every other link's mean latency and 99th
+percentile are within 0.5% of the baseline. Every link sent 5,030 fragments
+between the first and the last accept, a departure of 0% from an equal share.
+The 15 links that behave alike sent 37,924 to 38,008 words each, within 0.16%
+of equal, and link 5 sent 35,210 header and record words. Latency rises with
+the link number, because fragments of one accept leave in link order when the
+previous packet belongs to the last link of an older accept.
 
 Short runs in make test
 -----------------------
