@@ -218,8 +218,9 @@ rejoin, the clean run alone decides when a link comes back.
 Clearing a link's enable clears its quarantine, causes, score, clean run and
 joining bit. The arrival delay can be changed only while the link is disabled
 or quarantined and none of its events still waits for its window to be read
-(``LINK_CTRL`` below gives the rule), so no window reaches rows written under
-two delays.
+(``LINK_CTRL`` below gives the rule). A quarantined link whose delay changes
+rejoins only after a whole clean run of rows written under the new delay, so
+no window reaches rows written under two delays.
 
 Accept queue and event building
 -------------------------------
@@ -632,6 +633,15 @@ the latest once every fragment of those events has been sent. Between these two
 points the outcome is not specified. A disabled link is judged by the same
 rule, so a write that enables a link and sets its delay at once is allowed when
 the link was disabled and holds no such event.
+
+When the write is taken, a strobe in its third, fourth or fifth access cycle
+neither counts in the clean run nor rejoins the link, even if it ends a clean
+run. The clean run starts again at zero with the row closed by the first strobe
+after the fifth access cycle, which is written under the new delay. A strobe in
+the second access cycle or earlier that ends a clean run rejoins the link, and
+the write is then refused because the link is active in the fourth access
+cycle. A refused write leaves the clean run and the rejoin as they would be
+without it.
 
 Counters
 ~~~~~~~~

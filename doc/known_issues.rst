@@ -10,15 +10,6 @@ weakness found by a test or by reading the design, with its reason.
 
    * - Issue
      - Reason
-   * - Delay write meeting a rejoin
-     - A link quarantined by its score or a stuck run, with auto-rejoin set
-       and force quarantine clear, can rejoin in the cycle in which a delay
-       write is decided or in the next one, because the ingress sees the
-       write two cycles later. It then rejoins on a clean run counted under
-       the old delay, and windows of later accepts can hold rows written
-       under both delays. Setting force quarantine before the write avoids
-       it. Refusing the write while the link could rejoin within two cycles
-       would close it, which is a change of the register rule.
    * - Scheduler weights with few links on two pipelines (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]``, failing, marked expected to fail)
      - A backlogged link stays bound to the pipeline that holds its events,
        because it may change pipeline only when none of its events is left in

@@ -24,6 +24,7 @@ module sch_link_ingress
     input logic [SCH_BCID_W-1:0] xing_bcid_i,
     input logic [SCH_BCID_W-1:0] orbit_i,
     input link_ctrl_t ctrl_i,
+    input logic delay_commit_i,
     input logic delay_write_i,
     input logic join_done_i,
 
@@ -262,8 +263,11 @@ module sch_link_ingress
   assign set_forced = ctrl_q.force_quarantine;
   assign set_stuck = close && row_status.missing && stuck_hit;
   assign set_score = close && (row_errored ? score_hit_up : score_hit_down);
+
+  // A rejoin is held off from the cycle in which a delay write is taken until delay_write_q clears
+  // the clean run, because that run was counted under the old delay.
   assign rejoin = quarantined && !ctrl_q.force_quarantine && ctrl_q.auto_rejoin && clean_reaches &&
-                  !set_stuck && !set_score;
+                  !set_stuck && !set_score && !delay_commit_i && !delay_write_i;
 
   assign join_age = xing_i - clean_since;
   assign join_expired = !join_age[SCH_XING_W-1] && (join_age >= JoinSpan);

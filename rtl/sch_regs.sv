@@ -31,6 +31,7 @@ module sch_regs
     // control
     output global_ctrl_t gctrl_o,
     output link_ctrl_t [Links-1:0] link_ctrl_o,
+    output logic [Links-1:0] delay_commit_o,
     output logic [Links-1:0] delay_write_o,
     output logic swap_arm_o,
 
@@ -430,6 +431,15 @@ module sch_regs
           timing_error: global_count_i.timing_error
       };
 
+  // delay change taken
+
+  // The commit leaves without a register, because the ingress must hold off a rejoin in the
+  // deciding cycle as well as in the cycles before it sees delay_write_o.
+  for (genvar l = 0; l < Links; l++) begin : g_delay_commit
+    assign delay_commit_o[l] = write_ok && link_hit[l] && (link_word == WordLinkCtrl) &&
+                               (pwdata_i[11:8] != link_ctrl_q[l].delay);
+  end
+
   // apb handshake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -553,8 +563,7 @@ module sch_regs
         };
         delay_write_o[l] <= 1'b0;
       end else begin
-        delay_write_o[l] <= select && (link_word == WordLinkCtrl)
-            && (pwdata_i[11:8] != link_ctrl_q[l].delay);
+        delay_write_o[l] <= delay_commit_o[l];
         if (select) begin
           unique case (link_word)
             WordLinkCtrl: begin
@@ -674,6 +683,10 @@ module sch_regs
   logic [SCH_APB_AW+SCH_APB_DW+4:0] request;
   logic [Links-1:0] unlocked;
   logic [Links-1:0] held;
+  logic [Links-1:0] active;
+  logic [Links-1:0] run_restarted;
+  logic [Links-1:0] delay_written;
+  logic [Links-1:0] restart_due;
   logic cmd_bank_idle;
 
   assign waiting = psel_i && penable_i && !pready_o;
@@ -684,6 +697,18 @@ module sch_regs
     for (int l = 0; l < Links; l++) begin
       unlocked[l] = !link_ctrl_q[l].enable || link_health_i[l].quarantined;
       held[l] = link_events_i[l] || !settled[l];
+      active[l] = link_state_i[l].active;
+      run_restarted[l] = link_health_i[l].clean_run == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_written <= '0;
+      restart_due   <= '0;
+    end else begin
+      delay_written <= delay_write_o;
+      restart_due   <= delay_written;
     end
   end
 
@@ -699,5 +724,10 @@ module sch_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) (delay_write_o & ~$past(unlocked)) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) (delay_write_o & $past(held)) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) state == ApbHold |-> delay_change);
+
+  // no rejoin between a delay commit and the restart of the clean run
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (delay_write_o & active) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (delay_written & active) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (restart_due & ~run_restarted) == '0);
 
 endmodule

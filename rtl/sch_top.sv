@@ -50,6 +50,7 @@ module sch_top
   // configuration and status
   sch_global_ctrl_t gctrl;
   sch_link_ctrl_t [Links-1:0] link_ctrl;
+  logic [Links-1:0] delay_commit;
   logic [Links-1:0] delay_write;
   logic swap_arm;
   sch_sync_status_t sync_status;
@@ -157,6 +158,7 @@ module sch_top
       .pslverr_o        (pslverr_o),
       .gctrl_o          (gctrl),
       .link_ctrl_o      (link_ctrl),
+      .delay_commit_o   (delay_commit),
       .delay_write_o    (delay_write),
       .swap_arm_o       (swap_arm),
       .coef_cmd_o       (coef_cmd),
@@ -243,6 +245,7 @@ module sch_top
         .xing_bcid_i   (xing_bcid),
         .orbit_i       (gctrl.orbit),
         .ctrl_i        (link_ctrl[l]),
+        .delay_commit_i(delay_commit[l]),
         .delay_write_i (delay_write[l]),
         .join_done_i   (join_done[l]),
         .state_o       (link_state[l]),

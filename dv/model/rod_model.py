@@ -78,6 +78,8 @@ COEF_LOAD = 2
 # state, because the specification fixes the crossing of a score update but not its cycle
 HEALTH_SLACK_BEFORE = STROBE_PERIOD + 1
 HEALTH_SLACK_AFTER = 4
+# a delay write holds off a rejoin by a strobe in its completing cycle or the two cycles before it
+DELAY_REJOIN_HOLD = 2
 
 # cycles that a register read may lag the event that changes it
 READ_LAG = 16
@@ -303,6 +305,7 @@ class LinkModel:
         self.missing_run = 0
         self.joining = False
         self.clean_since = 0
+        self.rejoin_undo = None
 
     @property
     def active(self) -> bool:
@@ -496,6 +499,7 @@ class RodModel:
             link.cause_stuck |= stuck_cause
             link.cause_forced |= link.force
         elif link.quarantined and link.auto_rejoin and link.clean_run >= max(link.rejoin_count, 1):
+            link.rejoin_undo = (edge, link.score, link.cause_forced, link.cause_stuck, link.cause_score, link.joining, link.clean_since)
             link.quarantined = False
             link.cause_forced = link.cause_stuck = link.cause_score = False
             link.score = 0
@@ -1115,6 +1119,8 @@ class RodModel:
     def write_link(self, link: LinkModel, offset: int, data: int):
         edge = self.edge
         if offset == REG_LINK_CTRL:
+            if (data >> 8) & 0xF != link.delay:
+                self.undo_rejoin(link)
             was_quarantined = link.quarantined
             enable = bool(data & 1)
             force = bool(data & 2)
@@ -1156,6 +1162,17 @@ class RodModel:
             link.raw_rate = data & 0xFF
             link.raw_burst = (data >> 16) & 0xFFFF
             link.raw_burst_max = max(link.raw_burst_max, link.raw_burst)
+
+    # The model closes the strobes of the completing cycle and the two before it ahead of the write,
+    # so a rejoin that one of them made is taken back here.
+    def undo_rejoin(self, link: LinkModel):
+        undo = link.rejoin_undo
+        link.rejoin_undo = None
+        if undo is None or undo[0] < self.edge - DELAY_REJOIN_HOLD or not link.enable:
+            return
+        _, link.score, link.cause_forced, link.cause_stuck, link.cause_score, link.joining, link.clean_since = undo
+        link.quarantined = True
+        self.health_changed(link)
 
     def clear_counters(self):
         edge = self.edge

@@ -273,6 +273,7 @@ class IngressBench:
             "xing_bcid_i": 0,
             "orbit_i": ORBIT,
             "ctrl_i": pack(LINK_CTRL, self.ctrl),
+            "delay_commit_i": 0,
             "delay_write_i": 0,
             "join_done_i": 0,
             "ring_req_i": 0,

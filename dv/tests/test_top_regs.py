@@ -9,6 +9,7 @@ from model.rod_model import (
     REG_COEF_CMD,
     REG_CTRL,
     REG_ID,
+    REG_LINK_CLEAN,
     REG_LINK_CTRL,
     REG_LINK_STATUS,
     REG_ORBIT,
@@ -18,12 +19,14 @@ from model.rod_model import (
     REG_SWAP_CTRL,
     REG_SWAP_EVID,
     REG_TIMING_ERRORS,
+    XING_MOD,
     BuildConfig,
     Header,
     staging_from_coef,
 )
 from tb.apb_driver import ApbTransfer
 from tb.bench import Bench, Scenario, random_coef
+from tb.link_driver import LinkFaults
 from tb.runner import TB_TOP, run
 
 DEFAULT = BuildConfig()
@@ -626,6 +629,104 @@ async def delay_write_meets_accept(dut, seed: int):
     bench.finish(minimum_fragments=bench.config.links * 15)
 
 
+async def until(bench: Bench, condition, limit: int, what: str) -> bool:
+    for _ in range(limit):
+        if condition():
+            return True
+        await settle(bench)
+    bench.error(f"timed out after {limit} cycles waiting for {what}")
+    return False
+
+
+async def delay_write_meets_rejoin(dut, seed: int):
+    """A link scored out with auto-rejoin set, and a delay change swept over the strobe that ends its clean run.
+
+    A strobe in the third to fifth access cycle of the write neither rejoins the link nor counts, so
+    the write is taken and the clean run starts again under the new delay. A strobe in the second
+    access cycle or earlier rejoins the link, and the write is refused.
+    """
+    rejoin_count = 12
+    bench = Bench(dut, Scenario(seed=seed, crossings=2000, rejoin_count=rejoin_count))
+    headers = Headers(bench)
+    await bench.bring_up()
+    timing = bench.timing
+    model = bench.model
+    link = 6
+    health = model.links[link]
+    base = bench.delays[link]
+    address = link_register(link, REG_LINK_CTRL)
+    status_address = link_register(link, REG_LINK_STATUS)
+    clean_address = link_register(link, REG_LINK_CLEAN)
+    await bench.run_until_crossing(bench.plan_from())
+
+    outcomes = []
+    for lead in range(-3, 8):
+        await quiet(bench)
+        await until(bench, lambda: health.active, 4000, f"link {link} to rejoin")
+        await idle_apb(bench)
+        old = bench.links.delays[link]
+        new = base + 1 if old == base else base
+
+        # about twenty errored rows quarantine the link by its score, then its clean run starts
+        errored = timing.crossing + 2 - old
+        bench.links.faults[link] = LinkFaults(erroring=[(errored, errored + 20)])
+        await until(bench, lambda: health.quarantined and health.cause_score, 400, f"link {link} to be scored out")
+        await until(bench, lambda: health.quarantined and health.clean_run == rejoin_count - 2, 800, f"the clean run of link {link}")
+        await idle_apb(bench)
+
+        # the write's first access cycle falls lead cycles before the strobe that would rejoin the link
+        closing = timing.next_strobe + timing.interval(timing.crossing + 1)
+        access = closing - lead
+        while bench.edge < access - 2:
+            await settle(bench)
+        change = ApbTransfer(True, address, 0x5 | (new << 8), 0xF)
+        bench.apb.queue.append(change)
+        await change.done.wait()
+        written = timing.crossing
+        if change.edge != access + 4:
+            bench.error(f"lead {lead}: the delay write planned to start at edge {access} completed at {change.edge}")
+            continue
+        if not change.error:
+            bench.links.delays[link] = new
+        expect_refused = lead <= 1
+        outcomes.append((lead, change.error))
+        if change.error != expect_refused:
+            bench.error(f"lead {lead}: the delay write answered PSLVERR={int(change.error)}, expected {int(expect_refused)}")
+
+        # an accept two crossings on includes the link only if it rejoined before the write
+        crossing = timing.crossing + 2
+        timing.request(crossing, target=crossing - 1, force=True)
+        status, _ = await bench.apb.read(status_address)
+        if (status & 0x3) != (0x1 if change.error else 0x2):
+            bench.error(f"lead {lead}: LINK_STATUS 0x{status:08x} after the delay write with PSLVERR={int(change.error)}")
+        await bench.run_until_crossing(crossing + 1)
+        evid = [evid for _, request, evid in timing.issued if request.crossing == crossing]
+        await quiet(bench)
+        masks = headers.live_masks(evid[0], crossing - 1) if len(evid) == 1 else set()
+        if {mask >> link & 1 for mask in masks} != {int(change.error)}:
+            bench.error(f"lead {lead}: live masks {sorted(masks)} of the accept after the delay write")
+        if change.error:
+            continue
+
+        # the link comes back only after a whole clean run of rows written under the new delay
+        while True:
+            status, _ = await bench.apb.read(status_address)
+            if status & 0x1 or timing.crossing > written + 4 * rejoin_count:
+                break
+        value, _ = await bench.apb.read(clean_address)
+        since = value >> 16
+        first_row = (written - new) % XING_MOD
+        if not status & 0x1 or (since - first_row) % XING_MOD >= rejoin_count * 4:
+            bench.error(f"lead {lead}: LINK_STATUS 0x{status:08x}, clean-since crossing {since}, first row under the new delay {first_row}")
+        elif timing.crossing - written < rejoin_count:
+            bench.error(f"lead {lead}: link {link} was back {timing.crossing - written} crossings after the delay write")
+
+    dut._log.info("strobe lead over the first access cycle, write refused: " + ", ".join(f"{lead} {int(refused)}" for lead, refused in outcomes))
+    if len(outcomes) != 11:
+        bench.error(f"only {len(outcomes)} of 11 delay writes were placed")
+    bench.finish(minimum_fragments=bench.config.links * 8)
+
+
 @cocotb.test()
 async def delay_write_quarantined(dut):
     """A delay write to a force-quarantined link that holds events behind a stopped stream."""
@@ -642,6 +743,12 @@ async def delay_write_disabled(dut):
 async def delay_write_accept_race(dut):
     """Delay writes right after a force quarantine, with an accept from eight cycles before to ten after it."""
     await delay_write_meets_accept(dut, 139)
+
+
+@cocotb.test()
+async def delay_write_rejoin_race(dut):
+    """Delay writes to a scored-out link, with the strobe that ends its clean run from three cycles before the write to seven after."""
+    await delay_write_meets_rejoin(dut, 151)
 
 
 def run_regs(config: BuildConfig, testcase: str, seed: int):
@@ -677,3 +784,7 @@ def test_delay_write_disabled():
 
 def test_delay_write_accept_race():
     run_regs(DEFAULT, "delay_write_accept_race", 139)
+
+
+def test_delay_write_rejoin_race():
+    run_regs(DEFAULT, "delay_write_rejoin_race", 151)
