@@ -212,16 +212,18 @@ so these runs give a lower confidence than the full ones.
 ==================  =======  ======  =================  ===========  =======
 Run                 Accepts  99.9th  Held back by busy  Raw dropped  Outcome
 ==================  =======  ======  =================  ===========  =======
-Rate                1,009    691     0                  808          missed
+Rate                1,009    661     0                  678          missed
 Full raw            516      1,530   0                  0            no loss
-Isolation baseline  488      2,195   0                  193
-Isolation, link 5   488      2,233   0                  5,723        met
+Isolation baseline  489      1,972   0                  152
+Isolation, link 5   489      1,964   0                  5,707        met
 ==================  =======  ======  =================  ===========  =======
 
 In the short isolation runs the largest change of another link's latency is
-14.4% (the 99th percentile of link 10), and the largest departure from an
-equal share is 0.85% in words. The rate test fails in ``make test`` as it does
-in ``make rate``.
+1.3% (the 99th percentile of link 3), and the largest departure from an equal
+share is 0.60% in words. The short rate run misses the target, where the full
+run in ``make rate`` meets it. Its 99.9th percentile is the second slowest of
+1,009 accepts, so it follows one burst of accepts, and the test reports it as
+an expected failure.
 
 Synthesis and timing
 --------------------
