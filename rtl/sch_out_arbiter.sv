@@ -398,7 +398,9 @@ module sch_out_arbiter
 
   assign m_axis_tvalid_o = !out_empty;
   assign m_axis_tdata_o  = out_head.data;
-  assign m_axis_tlast_o  = out_head.last;
+  // The queue storage has no reset, so TLAST is held low while the queue is empty to keep it known
+  // after reset.
+  assign m_axis_tlast_o  = !out_empty && out_head.last;
 
   // packet monitor for the assertions
   logic handshake;
