@@ -73,3 +73,44 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	TMPDIR=/tmp $(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
+
+# PNR_BUILD=output lays out the output arbiter alone
+PNR_BUILD ?= layout
+PNR_DIR_layout := build/pnr
+PNR_DIR_output := build/pnr-output
+PNR_DIR = $(PNR_DIR_$(PNR_BUILD))
+PNR_FLOW = $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+           SCH_BUILD=$(PNR_BUILD)
+PNR_RESULTS := $(PNR_DIR_layout)/results/asap7/sch_layout/base
+
+# reduced-size layout in the stock flow, then the report check
+.PHONY: pnr pnr-check
+pnr:
+	mkdir -p $(PNR_DIR)
+	TMPDIR=/tmp $(PNR_FLOW)
+	$(MAKE) pnr-check
+
+pnr-check:
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/check_pnr.tcl RUN_LOG_NAME_STEM=check_pnr
+
+# gate-level runs of the layout build's synthesized netlist, in Icarus with the platform's cells
+GL_NETLIST ?= $(PNR_RESULTS)/1_2_yosys.v
+GL_DIR := build/gl
+GL_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+           $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GL_MODELS := $(addprefix dv/gl/,sch_gl_fakeram.sv sch_gl_fakeregfile.sv fakeram_256x64.sv \
+             fakeram_256x128.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeregfile_64x64.sv \
+             fakeregfile_128x64.sv)
+
+.PHONY: gl-test gl-reset gl-netlist
+gl-netlist:
+	@test -f $(GL_NETLIST) || { echo "no netlist at $(GL_NETLIST), run make pnr first"; exit 1; }
+
+gl-test: gl-netlist
+	$(VENV)/bin/python dv/gl/run_gl_test.py --netlist $(GL_NETLIST)
+
+gl-reset: gl-netlist
+	mkdir -p $(GL_DIR)
+	iverilog -g2012 -o $(GL_DIR)/reset.vvp -s sch_gl_reset_tb $(GL_CELLS) $(GL_MODELS) $(GL_NETLIST) \
+	  dv/gl/sch_gl_reset_tb.sv
+	vvp -n $(GL_DIR)/reset.vvp

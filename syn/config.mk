@@ -1,11 +1,26 @@
 SCH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# full: the block at its default size, synthesized and timed
+# layout: the block at 4 links, 6 channels, window 5, 10-bit samples and one pipeline, through to routing
+# output: the output arbiter and its FIFOs alone at the layout size, through to routing
+SCH_BUILD ?= full
+
 export PLATFORM = asap7
-export DESIGN_NAME = sch_top
-export DESIGN_NICKNAME = sch
 
 # sources
 export VERILOG_FILES = $(addprefix $(SCH_ROOT)/rtl/,$(filter %.sv,$(shell cat $(SCH_ROOT)/rtl/sch_top.f)))
+ifeq ($(SCH_BUILD),layout)
+export DESIGN_NAME = sch_layout_top
+export DESIGN_NICKNAME = sch_layout
+export VERILOG_FILES += $(SCH_ROOT)/syn/sch_layout_top.sv
+else ifeq ($(SCH_BUILD),output)
+export DESIGN_NAME = sch_layout_output
+export DESIGN_NICKNAME = sch_output
+export VERILOG_FILES += $(SCH_ROOT)/syn/sch_layout_output.sv
+else
+export DESIGN_NAME = sch_top
+export DESIGN_NICKNAME = sch
+endif
 export VERILOG_DEFINES = -D SCH_ASAP7_MACROS
 export SDC_FILE = $(SCH_ROOT)/syn/constraint.sdc
 
@@ -36,3 +51,13 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# reduced layout
+ifneq ($(filter layout output,$(SCH_BUILD)),)
+export NUM_CORES ?= 4
+# Macros take most of the core at this size, so the core is left sparse for routing around them.
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.60
+# Hold is repaired to 20 ps at the fast corner, because routing adds skew after repair.
+export HOLD_SLACK_MARGIN = 20
+endif
