@@ -4,16 +4,22 @@ current_design sch_top
 set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
-# Neighbours are registered on the same clock, and a fifth of the period is left for their
-# clock-to-output, setup and wiring. Inputs hold for at least a fast flop's clock-to-output after the
-# edge, and outputs need no hold margin.
-set_input_delay -clock clk -max [expr {0.20 * $clk_period}] [all_inputs -no_clocks]
-set_input_delay -clock clk -min [expr {0.02 * $clk_period}] [all_inputs -no_clocks]
-set_output_delay -clock clk -max [expr {0.20 * $clk_period}] [all_outputs]
-set_output_delay -clock clk -min 0 [all_outputs]
+# Neighbours' flops sit at the end of a clock tree like this block's, so the port delays carry an
+# estimate of its insertion delay. Without it a propagated clock puts every input 200 to 300 ps late
+# for hold, which no neighbour would be. The estimate is also the clock latency before the tree is
+# built, so that timing before placement is the same as with no latency at all.
+set clk_latency 250
+set_clock_latency $clk_latency [get_clocks clk]
 
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
-set_load 4 [all_outputs]
+# A fifth of the period is left for the neighbours' clock-to-output, setup and wiring. Inputs hold
+# for at least a fast flop's clock-to-output after the edge, and outputs need no hold margin.
+set_input_delay -clock clk -network_latency_included -max \
+  [expr {$clk_latency + 0.20 * $clk_period}] [all_inputs -no_clocks]
+set_input_delay -clock clk -network_latency_included -min \
+  [expr {$clk_latency + 0.02 * $clk_period}] [all_inputs -no_clocks]
+set_output_delay -clock clk -network_latency_included -max \
+  [expr {0.20 * $clk_period - $clk_latency}] [all_outputs]
+set_output_delay -clock clk -network_latency_included -min [expr {-$clk_latency}] [all_outputs]
 
 # No timed path from the reset port, because the reset is asserted asynchronously and released
 # through the reset synchronizer.
