@@ -27,9 +27,9 @@ MODELS = [
 def main() -> int:
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist", type=Path, required=True)
-    parser.add_argument("--test-module", default="test_top_directed")
-    parser.add_argument("--testcase", default="packets_back_to_back")
-    parser.add_argument("--seed", type=int, default=19)
+    parser.add_argument("--test-module", default="test_gl_top")
+    parser.add_argument("--testcase", default="random_traffic")
+    parser.add_argument("--seed", type=int, default=211)
     args = parser.parse_args()
 
     netlist = args.netlist.resolve()
@@ -48,13 +48,13 @@ def main() -> int:
         always=True,
     )
 
-    python_path = [str(ROOT / "dv" / "tests"), str(ROOT / "dv")]
+    # the runner hands its own search path to the simulator's Python
+    sys.path[:0] = [str(GL), str(ROOT / "dv" / "tests"), str(ROOT / "dv")]
     results = simulator.test(
         test_module=args.test_module,
         hdl_toplevel="sch_gl_tb_top",
         testcase=args.testcase,
         seed=args.seed,
-        extra_env={"PYTHONPATH": os.pathsep.join(python_path)},
         build_dir=BUILD / "test",
         test_dir=BUILD / "test" / args.testcase,
     )
