@@ -99,7 +99,7 @@ if {$unrouted > 0} {
 set drc_text [read_text $reports/5_route_drc.rpt]
 set drc_markers [regexp -all -line -- {^\s*violation type:} $drc_text]
 set route_log [read_text $logs/5_2_route.log]
-set drc_line [last_match $route_log {Number of violations = (\d+)} "violation count in 5_2_route.log"]
+set drc_line [last_match $route_log {Number of violations = \d+} "violation count in 5_2_route.log"]
 if {$drc_line ne ""} {
   regexp {= (\d+)} $drc_line -> drc_count
   if {$drc_count != 0 || $drc_markers != 0} {
