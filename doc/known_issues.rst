@@ -44,6 +44,18 @@ weakness found by a test or by reading the design, with its reason.
      - ``make synth`` (ASAP7 at the default build, timed at the slow corner at
        320 MHz) has no completed run yet, so no cell count, macro count or
        slack is reported and no path has been fixed.
-   * - Place and route
-     - ``make pnr`` and the gate-level simulation of the synthesized netlist
-       are not built yet.
+   * - Layout of the block not completed (``make pnr``)
+     - At 4 links, 6 channels, W = 5 and one pipeline the block synthesizes
+       to 301,380 cells, ten times what routes in an hour on the build
+       machine, and the filter pipeline alone is about 123,000 cells. The run
+       had not reached routing when the results were recorded, so routed
+       nets, DRC and the slack of the block are not known. A layout that
+       completes needs a smaller filter or a unit-by-unit flow for it.
+   * - Hold at the fast corner after routing (``make pnr PNR_BUILD=output``)
+     - The output arbiter alone routes with no DRC violation and meets setup
+       at both corners and hold at the slow corner, but misses hold at the
+       fast corner by 17.0 ps (TNS -1,980.3 ps) on output ports. The SDC
+       allows 250 ps for the neighbours' clock tree, and the routed
+       fast-corner insertion delay is 143 ps against the 236 ps estimated
+       before routing. The estimate in ``syn/constraint.sdc`` must come down,
+       or hold must be repaired after routing.

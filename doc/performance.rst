@@ -224,3 +224,161 @@ In the short isolation runs the largest change of another link's latency is
 14.4% (the 99th percentile of link 10), and the largest departure from an
 equal share is 0.85% in words. The rate test fails in ``make test`` as it does
 in ``make rate``.
+
+Layout
+------
+
+``make pnr`` runs the stock OpenROAD flow on ASAP7 at 320 MHz from
+``syn/config.mk`` and ``syn/constraint.sdc``, in a work folder under
+``build/``, and then checks its reports with ``syn/check_pnr.tcl``. The full
+block is far past 40,000 cells, so the layout build (``SCH_BUILD = layout``)
+instantiates ``sch_top`` at 4 links, 6 channels, a maximum window of 5, 10-bit
+samples, one pipeline and 64-word record and raw FIFOs through the wrapper
+``syn/sch_layout_top.sv``. Setup and hold are checked at the slow corner (WC) and
+at the fast corner (BC).
+
+The RAM wrappers map an array to macros when it is larger than 4,096 bits. At
+the layout size that gives the following macros.
+
+==========================  ============  =====================================  =====
+Array                       Words x bits  Macros for each array                  Total
+==========================  ============  =====================================  =====
+Ring of each link           512 x 63      2 fakeram_256x64                       8
+a and b of each bank        24 x 288      fakeram7_256x256 and fakeram7_256x32   4
+g and h of each bank        24 x 288      fakeram7_256x256 and fakeram7_256x32   4
+Record FIFO of each link    64 x 128      2 fakeregfile_64x64                    8
+Raw FIFO of each link       64 x 128      2 fakeregfile_64x64                    8
+Derandomizer of each link   40 x 60       none, flops                            0
+Other coefficients, bank    24 x 64       none, flops                            0
+==========================  ============  =====================================  =====
+
+The check script fails when a report, log or section that it reads is
+missing. It reads the routed design and its parasitics for the die, cells,
+macros, utilization, routed nets and the slack at each corner, the router's log
+and DRC report, the congestion table of global routing and the timing sections
+of ``6_finish.rpt``. A layout passes when every signal net is routed, the
+router reports no DRC violation, global routing has no overflow and no setup
+or hold slack is negative at either corner.
+
+Port timing
+~~~~~~~~~~~
+
+Input and output delays are a fifth of the period for setup, and inputs hold
+for 2% of the period. The neighbours are taken to be clocked through a tree
+like this block's, so every port delay carries an insertion delay of 250 ps.
+A trial clock tree of the output arbiter gave 236 ps at the fast corner and
+336 ps at the slow corner with parasitics estimated from placement. The same
+250 ps are the ideal clock latency before the clock tree is built, so timing
+before placement is the same as with no latency at all.
+
+Synthesis and the reduced block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis of the layout build gives 301,380 cells, 32 of them macros, and
+61,075 um2 of cell area, of which 13,247 um2 are flops. The filter pipeline
+alone is about 123,000 cells (energy 31,203, multiply-accumulate 26,810,
+quality 50,542, phase 9,427) and the four derandomizers held in flops are
+about 54,000. This is ten times the size that routes in an hour on the build
+machine, and the filter pipeline keeps any build of the whole block above
+100,000 cells.
+
+The run of the reduced block had been placed and was in clock tree synthesis
+when these results were recorded, so it has no routed result and no pass or
+fail. Its synthesis, floorplan and global placement ran with the SDC from
+before the port delays carried the clock insertion delay, which times every
+path the same way until the clock tree is built. The figures after placement
+are below. They use ideal clocks and parasitics estimated from placement.
+
+=====================================  ===================================
+Figure                                 After placement
+=====================================  ===================================
+Die                                    450.59 x 450.59 um
+Standard cells                         294,535 (38,180 um2)
+Macros                                 32 (21,940 um2)
+Utilization of the core                29.9%
+WC worst setup slack                   +735.9 ps
+BC worst setup slack                   +1,557.4 ps
+WC and BC worst hold slack             +66.4 ps and +7.8 ps
+=====================================  ===================================
+
+The worst setup path runs from an APB address input to the coefficient command
+register. In clock tree synthesis the worst hold slack stayed at -785.7 ps,
+on an input register of the link ingress, after 8,784 hold buffers. The clock
+tree of the whole block is therefore much deeper than the 250 ps that the SDC
+allows for the neighbours' clock tree.
+
+Output arbiter
+~~~~~~~~~~~~~~
+
+``make pnr PNR_BUILD=output`` lays out the output arbiter with its record and
+raw FIFOs and credit counters alone at the same size, through
+``syn/sch_layout_output.sv``, with the same configuration file and SDC.
+Synthesis gives 12,870 cells, 16 of them macros. The routed result is below,
+as read by ``make pnr-check PNR_BUILD=output``.
+
+=====================================  ===================================
+Figure                                 Result
+=====================================  ===================================
+Die                                    136.68 x 136.68 um (18,681 um2)
+Standard cells after routing           15,604 (1,901 um2)
+Macros                                 16 fakeregfile_64x64 (3,745 um2)
+Utilization of the core                31.2%
+Routed nets                            16,918 of 16,918
+Router DRC violations                  0
+Global route overflow                  0
+WC setup WNS and TNS                   0 and 0 (worst slack +1,097.5 ps)
+WC hold WNS and TNS                    0 and 0 (worst slack +101.1 ps)
+BC setup WNS and TNS                   0 and 0 (worst slack +1,771.1 ps)
+BC hold WNS and TNS                    -17.0 ps and -1,980.3 ps, missed
+=====================================  ===================================
+
+Hold fails at the fast corner on 249 endpoints, and the worst of them are
+output ports. Hold was repaired to a 20 ps margin after clock tree synthesis
+and again after global routing, both times with parasitics estimated from
+placement, which put the fast-corner clock insertion delay at 236 ps. With
+the parasitics extracted from the routed design it is 143 ps, so a register
+output now reaches a port before the 250 ps that the SDC allows for the
+neighbour's clock tree. The port latency estimate must be brought down to the
+routed insertion delay, or hold repaired after routing, and the layout run
+again.
+
+The first run of this build, before the port delays carried the clock
+insertion delay, stopped in clock tree synthesis. Every input needed about
+250 ps of hold buffering, and the resizer reached its buffer limit with the
+worst input path still at -204 ps.
+
+Gate-level simulation
+---------------------
+
+``make gl-test`` and ``make gl-reset`` simulate the synthesized netlist of the
+layout build (``1_2_yosys.v`` in the layout work folder) in Icarus Verilog 13
+with the platform's RVT standard cell models and ``empty.v``. Both fail when
+the netlist is missing. The platform's macro models are not usable, so
+behavioral models of the macros are in ``dv/gl/``. They drive x on the read
+port after a write, an idle cycle or a read of the word being written, and
+they spoil the whole array on a write with an unknown enable or address. The
+RAM wrappers must therefore hold their own read data.
+
+``make gl-test`` runs the random traffic test of ``test_top_builds`` at its
+smallest build and seed 211 through ``dv/gl/sch_gl_tb_top.sv``, with the
+expected fragments from the Python model. Reset and clock are driven low 1 ns
+before the bench starts, because the netlist starts at x and the bench reads
+the outputs on the first falling clock edge. ``make gl-reset`` starts the
+netlist from x with reset high for three cycles, holds reset for four cycles,
+releases it and checks that ``busy_o``, ``link_busy_o``, ``m_axis_tvalid_o``,
+``m_axis_tlast_o``, ``pready_o`` and ``pslverr_o`` hold neither x nor z in
+every reset cycle and in the 200 cycles that follow the two-cycle release of
+the reset synchronizer.
+
+=============  ========================================================  ======
+Target         Result                                                    Time
+=============  ========================================================  ======
+gl-test        pass, 61 accepts, 244 fragments checked, 55 raw channels  43 min
+               shipped, bank swap taken, 0 problems
+gl-reset       pass, every control output known                          1 min
+=============  ========================================================  ======
+
+In ``make gl-reset`` the macro models see unknown controls only in the three
+cycles before reset. The first run of ``make gl-reset`` found ``m_axis_tlast_o`` at x after reset,
+because it was read straight from the output queue storage, which has no
+reset. It is now held low while the queue is empty.

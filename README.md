@@ -74,6 +74,9 @@ cocotb 2.1.
 | `make coverage` | the test suite with line, branch and cover-point coverage |
 | `make formal` | SymbiYosys proofs of ordering, ownership and progress |
 | `make mutants` | the mutant table run against the tests that must catch each mutant |
+| `make pnr` | ASAP7 layout of the block at a reduced size in the OpenROAD flow, then the report check |
+| `make gl-test` | one top-level test on the synthesized netlist of the layout build, in Icarus |
+| `make gl-reset` | reset of the same netlist from x, with every control output known after it |
 
 ## Measured results
 
@@ -92,6 +95,15 @@ the requirements.
 | Line and branch coverage of the RTL | 90% | 99.9% and 99.8% | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer) | proved | 5 of 5 unbounded | `make formal` |
 | Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
+| Reduced block routed, no DRC violation, no negative slack at WC and BC | pass | not completed, placed only (301,380 cells) | `make pnr` |
+| Output arbiter alone, same criteria | pass | routed, 0 DRC, hold at BC -17.0 ps (missed) | `make pnr PNR_BUILD=output` |
+| Top-level test on the synthesized netlist | pass | pass (random traffic, smallest build) | `make gl-test` |
+| Control outputs after reset from x | known | known | `make gl-reset` |
+
+`make pnr` lays out the block at 4 links, 6 channels, a maximum window of 5,
+10-bit samples and one pipeline, because the full block is far past 40,000
+cells. `make pnr PNR_BUILD=output` lays out the output arbiter alone at that
+size. The layout and gate-level targets are not part of `make ci`.
 
 `make ci` took 41 minutes on eight cores. Synthesis and timing at full size
 (`make synth`) have not been measured yet. The filter pipeline has a latency
