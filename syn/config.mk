@@ -55,9 +55,11 @@ export GDS_ALLOW_EMPTY = fake.*
 # reduced layout
 ifneq ($(filter layout output,$(SCH_BUILD)),)
 export NUM_CORES ?= 4
-# Macros take most of the core at this size, so the core is left sparse for routing around them.
+# The macros block the lower routing layers over a large share of the core, so the core is left
+# sparse for routing around them.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.60
-# Hold is repaired to 20 ps at the fast corner, because routing adds skew after repair.
+# Hold is repaired with a 20 ps margin, because its slack moves once the design is routed and
+# extracted.
 export HOLD_SLACK_MARGIN = 20
 endif
