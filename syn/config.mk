@@ -55,8 +55,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # reduced layout
 ifneq ($(filter layout output,$(SCH_BUILD)),)
 export NUM_CORES ?= 4
-# The macros block the lower routing layers over a large share of the core, so the core is left
-# sparse for routing around them.
+# The core is left sparse so that the wires to the 16 to 32 macros and their pins can route.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.60
 # Hold is repaired with a 20 ps margin, because its slack moves once the design is routed and
