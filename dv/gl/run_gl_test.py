@@ -10,7 +10,7 @@ ROOT = Path(__file__).resolve().parents[2]
 GL = ROOT / "dv" / "gl"
 BUILD = ROOT / "build" / "gl"
 
-# the macro models and the bench wrapper, in the order Icarus needs them
+# macro models and the bench wrapper
 MODELS = [
     "sch_gl_fakeram.sv",
     "sch_gl_fakeregfile.sv",
