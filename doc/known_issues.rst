@@ -48,9 +48,11 @@ weakness found by a test or by reading the design, with its reason.
      - At 4 links, 6 channels, W = 5 and one pipeline the block synthesizes
        to 301,380 cells, ten times what routes in an hour on the build
        machine, and the filter pipeline alone is about 123,000 cells. The run
-       had not reached routing when the results were recorded, so routed
-       nets, DRC and the slack of the block are not known. A layout that
-       completes needs a smaller filter or a unit-by-unit flow for it.
+       stopped in clock tree synthesis, where detailed placement could not
+       place 357 of the 23,618 hold buffers added to the input paths, so
+       routed nets, DRC and the slack of the block are not known. A layout
+       that completes needs a port latency estimate that fits the block's
+       own clock tree and a smaller filter or a unit-by-unit flow for it.
    * - Hold at the fast corner after routing (``make pnr PNR_BUILD=output``)
      - The output arbiter alone routes with no DRC violation and meets setup
        at both corners and hold at the slow corner, but misses hold at the

@@ -282,12 +282,12 @@ about 54,000. This is ten times the size that routes in an hour on the build
 machine, and the filter pipeline keeps any build of the whole block above
 100,000 cells.
 
-The run of the reduced block had finished hold repair in clock tree synthesis
-and was not yet routed when these results were recorded, so it has no routed result and no pass or
-fail. Its synthesis, floorplan and global placement ran with the SDC from
-before the port delays carried the clock insertion delay, which times every
-path the same way until the clock tree is built. The figures after placement
-are below. They use ideal clocks and parasitics estimated from placement.
+The run of the reduced block stopped in clock tree synthesis, so it has no
+routed result and no pass or fail. Its synthesis, floorplan and global
+placement ran with the SDC from before the port delays carried the clock
+insertion delay, which times every path the same way until the clock tree is
+built. The figures after placement are below. They use ideal clocks and
+parasitics estimated from placement.
 
 =====================================  ===================================
 Figure                                 After placement
@@ -305,8 +305,10 @@ The worst setup path runs from an APB address input to the coefficient command
 register. After clock tree synthesis the worst hold slack was -838.3 ps on
 4,015 endpoints, the worst on input registers of the link ingress, and hold
 repair inserted 23,618 buffers to reach its 20 ps margin with estimated
-parasitics. The clock tree of the whole block is therefore much deeper than
-the 250 ps that the SDC allows for the neighbours' clock tree.
+parasitics. Detailed placement then could not place 357 of those buffers, and
+the flow stopped. The clock tree of the whole block is much deeper than the
+250 ps that the SDC allows for the neighbours' clock tree, and nearly all of
+that difference was repaired with buffers on the input paths.
 
 Output arbiter
 ~~~~~~~~~~~~~~

@@ -95,7 +95,7 @@ the requirements.
 | Line and branch coverage of the RTL | 90% | 99.9% and 99.8% | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer) | proved | 5 of 5 unbounded | `make formal` |
 | Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
-| Reduced block routed, no DRC violation, no negative slack at WC and BC | pass | not completed, placed only (301,380 cells) | `make pnr` |
+| Reduced block routed, no DRC violation, no negative slack at WC and BC | pass | not completed, stopped in clock tree synthesis (301,380 cells) | `make pnr` |
 | Output arbiter alone, same criteria | pass | routed, 0 DRC, hold at BC -17.0 ps (missed) | `make pnr PNR_BUILD=output` |
 | Top-level test on the synthesized netlist | pass | pass (random traffic, smallest build) | `make gl-test` |
 | Control outputs after reset from x | known | known | `make gl-reset` |
