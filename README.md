@@ -82,6 +82,9 @@ it is given (for example `make test JOBS=2` on a shared machine).
 | `make isolation` | latency and output shares with one bad, hot link and the output at 50% |
 | `make formal` | SymbiYosys proofs of ordering, ownership and progress |
 | `make mutants` | the mutant table run against the tests that must catch each mutant |
+| `make pnr` | ASAP7 layout of the block at a reduced size in the OpenROAD flow, then the report check |
+| `make gl-test` | one top-level test on the synthesized netlist of the layout build, in Icarus |
+| `make gl-reset` | reset of the same netlist from x, with every control output known after it |
 
 The steps of `make ci` took the times below with `JOBS=2` on an eight-core
 machine shared with other work (load average about 18). They were measured
