@@ -5,10 +5,11 @@ set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # Neighbours' flops sit at the end of a clock tree like this block's, so the port delays carry an
-# estimate of its insertion delay. Without it a propagated clock puts every input 200 to 300 ps late
-# for hold, which no neighbour would be. The estimate is also the clock latency before the tree is
-# built, so that timing before placement is the same as with no latency at all.
-set clk_latency 250
+# estimate of its insertion delay. Without it a propagated clock puts every input 150 to 300 ps late
+# for hold, which no neighbour would be. 150 ps is the routed insertion delay at the fast corner,
+# where an estimate above it fails hold on the outputs. The estimate is also the clock latency before
+# the tree is built, so that timing before placement is the same as with no latency at all.
+set clk_latency 150
 set_clock_latency $clk_latency [get_clocks clk]
 
 # A fifth of the period is left for the neighbours' clock-to-output, setup and wiring. Inputs hold
