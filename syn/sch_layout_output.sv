@@ -28,7 +28,6 @@ module sch_layout_output
     // packer writes
     input sch_rec_wr_t [Pipes-1:0] rec_wr_i,
     input sch_raw_wr_t [Pipes-1:0] raw_wr_i,
-    output logic [Pipes-1:0] wr_ready_o,
     input sch_raw_debit_t [Pipes-1:0] raw_debit_i,
     output logic [Links-1:0][SCH_RAW_BITS_W-1:0] raw_credit_o,
     output logic [Links-1:0][SCH_RAW_AW:0] raw_free_o,
@@ -61,7 +60,6 @@ module sch_layout_output
       .rec_alloc_ptr_o(rec_alloc_ptr_o),
       .rec_wr_i       (rec_wr_i),
       .raw_wr_i       (raw_wr_i),
-      .wr_ready_o     (wr_ready_o),
       .raw_debit_i    (raw_debit_i),
       .raw_credit_o   (raw_credit_o),
       .raw_free_o     (raw_free_o),
