@@ -17,7 +17,7 @@ from model.rod_model import (
 from tb.bench import Bench, Scenario
 from tb.runner import TB_TOP, run
 from test_filter_pipe import Case, FilterBench, exact_u, filter_sources, plain_coef, run_cases
-from test_output_unit import CONFIGS, SOURCES, Env, fill_credit, make_event
+from test_output_unit import CONFIGS, SOURCES, Env, fill_credit, make_event, sent_after_first
 
 SMALLEST = BuildConfig(links=4, channels=6, max_window=5, sample_width=10, pipelines=1)
 
@@ -43,34 +43,61 @@ async def start_output(dut, seed):
 
 @cocotb.test()
 async def output_shares_with_raw(dut):
-    """Two backlogged links, one with raw words, get equal words while both have fragments."""
+    """A raw-heavy link and three plain links, all backlogged, get one fragment per accept in turn."""
     env = await start_output(dut, 83)
     cfg = env.cfg
-    raw_link, plain_link = 0, 1
+    rng = env.rng
+    raw_link = 2
     await fill_credit(env, [raw_link], 255, 16000)
 
-    # TREADY at half rate keeps both links backlogged at the arbiter
-    env.tready = lambda cycle: cycle % 2 == 0
-    fragments = 120
-    evid = 0
-    for _ in range(fragments):
-        for link, raw_prob in ((raw_link, 1.0), (plain_link, 0.0)):
-            env.add(make_event(env.rng, cfg, link, evid, raw_prob, window=cfg.max_window))
-            evid += 1
-    await env.drain(40 * fragments * cfg.quantum)
+    # the raw link is in every accept, each plain link in most of them
+    env.tready = lambda cycle: False
+    accepts = 150
+    expected = {link: [] for link in range(cfg.links)}
+    for accept in range(accepts):
+        links = [link for link in range(cfg.links) if link == raw_link or rng.random() < 0.7]
+        for link in links:
+            raw_prob = 1.0 if link == raw_link else 0.0
+            env.add(make_event(rng, cfg, link, accept, raw_prob, window=cfg.max_window))
+            expected[link].append(accept)
+    total = sum(len(queue) for queue in expected.values())
 
-    sent = {raw_link: 0, plain_link: 0}
-    left = {raw_link: fragments, plain_link: fragments}
-    spread = 0
-    for _, link, last in env.handshakes:
-        sent[link] += 1
-        left[link] -= int(last)
-        if all(left.values()):
-            spread = max(spread, abs(sent[raw_link] - sent[plain_link]))
+    # TREADY is held low until the buffers hold several accepts, because the first grants go to
+    # younger accepts on links missing from the first ones. Every head is then complete at its pick.
+    await env.until(lambda: sum(env.commits) >= 32, 2000, "the buffers to fill")
+    env.tready = lambda cycle: cycle % 2 == 0
+    await env.drain(40 * total * cfg.quantum)
+
+    # one fragment per link and accept, each link in accept order
+    for link in range(cfg.links):
+        sent = [accept for sent_link, accept in env.sent if sent_link == link]
+        assert sent == expected[link], f"link {link} sent accepts {sent[:8]}..., expected {expected[link][:8]}..."
+
+    # oldest accept first, round robin within one accept
+    model, seen = sent_after_first(env, expected)
+    first_wrong = next((index for index, pair in enumerate(zip(seen, model)) if pair[0] != pair[1]), None)
+    assert first_wrong is None, f"fragment {first_wrong + 1} is {seen[first_wrong]}, model {model[first_wrong]}"
+
+    # a plain link never gets a whole accept ahead of the raw link
+    lead = 0
+    raw_sent = 0
+    for link, accept in env.sent:
+        if link == raw_link:
+            raw_sent += 1
+        else:
+            lead = max(lead, accept - raw_sent)
     raw_bits = env.shipped_bits[raw_link]
-    dut._log.info("%d and %d words, %d raw bits, largest spread %d words", *sent.values(), raw_bits, spread)
-    assert raw_bits > fragments * cfg.channels * cfg.max_window * cfg.sample_width // 2, "raw data was dropped"
-    assert spread <= 2 * cfg.quantum, f"word spread {spread} over two quanta of {cfg.quantum}"
+    dut._log.info(
+        "%d fragments, %d raw bits, %d order checks with %d compares, largest lead over the raw link %d",
+        total,
+        raw_bits,
+        env.order_checks,
+        env.order_compares,
+        lead,
+    )
+    assert raw_bits > accepts * cfg.channels * cfg.max_window * cfg.sample_width // 2, "raw data was dropped"
+    assert env.order_compares > 0, "the order check never compared two waiting fragments"
+    assert lead <= 0, f"a plain link ran {lead} accepts ahead of the raw link"
 
 
 def test_output_shares_with_raw():
