@@ -9,6 +9,7 @@ from tb.runner import ROOT, run
 
 XING_MOD = 1 << 16
 EVID_MOD = 1 << 24
+SEQ_MOD = 1 << 7
 COUNT_MAX = 0xFFFF
 PERIOD = 8
 RING_DEPTH = 512
@@ -65,6 +66,7 @@ ACCEPT = [
     ("start", 16),
     ("window", 4),
     ("bank", 1),
+    ("seq", 7),
     ("live", 16),
     ("evid_jump", 1),
     ("accepts_lost", 1),
@@ -537,6 +539,7 @@ class SyncModel:
             "start": start,
             "window": gctrl[f"window{self.bank}"],
             "bank": self.bank,
+            "seq": self.counts["accept"] % SEQ_MOD,
             "live": live,
             "evid_jump": int(evid != self.announced),
             "accepts_lost": int(self.lost_pending),
