@@ -15,9 +15,10 @@ from model.rod_model import (
     BuildConfig,
 )
 from tb.bench import Bench, Scenario
-from tb.runner import TB_TOP, run
+from tb.runner import ROOT, TB_TOP, run
 from test_filter_pipe import Case, FilterBench, exact_u, filter_sources, plain_coef, run_cases
 from test_output_unit import CONFIGS, SOURCES, Env, fill_credit, make_event, sent_after_first
+from test_scheduler_unit import REC_DEPTH, SchedulerBench, build_config, start_clock
 
 SMALLEST = BuildConfig(links=4, channels=6, max_window=5, sample_width=10, pipelines=1)
 
@@ -109,6 +110,58 @@ def test_output_shares_with_raw():
         extra_sources=SOURCES,
         seed=9,
         testcase="output_shares_with_raw",
+    )
+
+
+@cocotb.test()
+async def sched_blocked_link_keeps_credit(dut):
+    """A link held without record room keeps two rounds of credit, and spends it once room returns."""
+    cfg = build_config()
+    weights = [2, 1] + [1] * (cfg["links"] - 2)
+    heavy, light = 0, 1
+    bench = SchedulerBench(dut, 19, weights)
+
+    # one pipeline and W + 5 below C, so both links can take every free feeder
+    bench.window = 5
+    for link in bench.links[2:]:
+        link.saturated = False
+    for feeder in bench.feeders[1:]:
+        feeder.disabled = True
+    held = REC_DEPTH - cfg["frag_words"] + 1
+    bench.links[heavy].used = held
+    bench.links[heavy].hold_room = True
+    await start_clock(dut)
+    bench.drive()
+    await bench.reset()
+
+    # set again, because the bench clears the record count at reset
+    bench.links[heavy].used = held
+    await bench.run(600)
+    assert all(link == light for _, link, _ in bench.grants), "a link without record room was granted"
+    assert len(bench.grants) > 20, f"only {len(bench.grants)} grants while the heavy link was held"
+
+    # The light link borrows every free feeder, so it has no credit at the release. The heavy link
+    # carried its weight from every round, and the round stays open until it has spent both rounds.
+    bench.links[heavy].hold_room = False
+    bench.links[heavy].used = 0
+    first = len(bench.grants)
+    await bench.run(200)
+    after = [link for _, link, _ in bench.grants[first:]]
+    assert heavy in after, "the heavy link was not served once its room returned"
+    start = after.index(heavy)
+    expected = [heavy] * (2 * weights[heavy])
+    seen = after[start : start + len(expected)]
+    assert seen == expected, f"grants {seen} after the release, expected {expected}"
+
+
+def test_scheduler_blocked_link_keeps_credit():
+    run(
+        "test_mutant_cases",
+        "sch_scheduler",
+        file_list=None,
+        extra_sources=[ROOT / "rtl" / "sch_pkg.sv", ROOT / "rtl" / "sch_scheduler.sv"],
+        seed=19,
+        testcase="sched_blocked_link_keeps_credit",
     )
 
 
