@@ -7,6 +7,7 @@ from cocotb.triggers import Timer
 
 from model.rod_model import (
     LINK_BASE,
+    REG_COEF_CMD,
     REG_AMP_MIN,
     REG_LINK_SCHED,
     REG_STAGING,
@@ -162,6 +163,43 @@ def test_scheduler_blocked_link_keeps_credit():
         extra_sources=[ROOT / "rtl" / "sch_pkg.sv", ROOT / "rtl" / "sch_scheduler.sv"],
         seed=19,
         testcase="sched_blocked_link_keeps_credit",
+    )
+
+
+@cocotb.test()
+async def coef_load_answers(dut):
+    """A record stored in an idle bank comes back through the staging area."""
+    bench = Bench(dut, Scenario(seed=67, crossings=300, window=(5, 5)))
+    await bench.start()
+    rng = bench.rng
+    command = (1 << 4) | (2 << 8) | (3 << 12)
+
+    record = [rng.getrandbits(32) for _ in range(20)]
+    for word, value in enumerate(record):
+        await bench.write(REG_STAGING + 4 * word, value)
+    await bench.write(REG_COEF_CMD, 1 | command)
+    for word in range(20):
+        await bench.write(REG_STAGING + 4 * word, rng.getrandbits(32))
+
+    # A load holds PREADY low until the record is back, and the bus driver waits for it without
+    # a limit, so the load runs as its own task under a cycle watchdog.
+    load = cocotb.start_soon(bench.write(REG_COEF_CMD, 2 | command))
+    assert await bench.wait_until(lambda: load.done(), 200, "the load to answer"), "the load never answered"
+
+    loaded = [await bench.read(REG_STAGING + 4 * word) for word in range(20)]
+    wrong = [word for word in range(20) if loaded[word] != record[word]]
+    assert not wrong, f"staging words {wrong} differ from the stored record"
+    bench.finish(minimum_fragments=0)
+
+
+def test_coef_load_answers():
+    run(
+        "test_mutant_cases",
+        "sch_tb_top",
+        parameters=SMALLEST.parameters(),
+        extra_sources=[TB_TOP],
+        seed=67,
+        testcase="coef_load_answers",
     )
 
 
