@@ -495,8 +495,17 @@ class Bench:
         while self.timing.crossing < crossing:
             await FallingEdge(self.dut.clk_i)
 
-    async def drain(self, limit: int = 20000):
-        await self.wait_until(lambda: not self.model.outstanding(), limit, "the outstanding fragments")
+    # An accept whose fate the model has not settled yet is not outstanding, so the drain also
+    # waits until the output has been idle for longer than a fragment takes through the block.
+    async def drain(self, limit: int = 20000, quiet: int = 512):
+        idle = 0
+
+        def drained() -> bool:
+            nonlocal idle
+            idle = 0 if self.dut.m_axis_tvalid_o.value else idle + 1
+            return not self.model.outstanding() and idle >= quiet
+
+        await self.wait_until(drained, limit, "the outstanding fragments")
         await self.wait_edges(64)
 
     def expect_all_live(self):
