@@ -51,17 +51,16 @@ cover points of the checker modules are still counted.
 Results
 -------
 
-The figures below were measured with ``make test COVERAGE=1 JOBS=2`` and
-``make coverage``, on the design as it was before the accept sequence number
-was added to the event descriptor. The suite gave 88 passed tests and 2
-expected failures in 79 simulation runs. The figures have not been measured
-again since that change, because 17 tests of the suite have failed since then.
+The figures below were measured in one ``bash .ci/run`` of the released
+design, whose ``make ci`` runs ``make test COVERAGE=1`` and then
+``make coverage``. The suite gave 105 passed tests and 3 expected failures in
+96 simulation runs.
 
 =============================  =======  =======  ======  ======
 Measure                        Covered    Total   Share  Target
 =============================  =======  =======  ======  ======
-Line points                      1,302    1,302  100.0%     90%
-Branch points                    1,950    1,956   99.7%     90%
+Line points                      1,447    1,447  100.0%     90%
+Branch points                    2,117    2,124   99.7%     90%
 Cover points                        34       34    100%    100%
 =============================  =======  =======  ======  ======
 
@@ -70,20 +69,23 @@ point once for every hierarchy path that holds it, and five paths of cover
 points that were hit elsewhere have no hit of their own. The target applies
 to the cover points summed over their paths.
 
-The six branch points that were not reached are listed below.
+The seven branch points that were not reached are listed below. Each is
+reached on another hierarchy path or is checker logic.
 
 * In ``sch_filter_phase.sv`` the last arm of the phase clamp (``tau`` above
-  ``PhaseMax``) was reached on none of its three paths (the filter testbench,
-  and the top level with one and with two pipelines). The arm sets the phase
-  to its largest value when t lies within 2^7 LSB of the top of its range, and
-  no test places a phase there. It can be reached, so it is not waived.
+  ``PhaseMax``) is reached 72 times in the filter testbench but on neither
+  top-level path. This accounts for three points.
 * In ``sch_link_ingress.sv`` the saturating counter that holds at its largest
-  value was reached at the top level but not in the link unit testbench.
-* In ``sch_out_arbiter.sv`` the ``clash`` arm was reached in the output unit
-  testbench but not at the top level.
+  value is reached at the top level but not in the link unit testbench.
 * In ``sch_trigger_sync.sv`` the arm for a strobe gap counter that has reached
-  its largest value was reached at the top level but not in the unit
+  its largest value is reached at the top level but not in the unit
   testbench.
+* In ``sch_packer.sv`` the arm that leaves a sample position beyond the
+  window empty is not reached on the path of a build whose every window is
+  its largest one.
+* In ``sch_out_arbiter.sv`` the checker of the pick's tie-break never finds a
+  younger or later link picked, which would be a design fault. It is
+  assertion support logic.
 
 Waivers
 -------
@@ -125,42 +127,42 @@ runs.
 ==============================  =====================  ================================================================  =========
 Cover point                     Unit                   Case                                                                   Hits
 ==============================  =====================  ================================================================  =========
-accepts_on_adjacent_crossings   ``sch_trigger_sync``   an event whose window starts one crossing after the previous one      1,186
-accept_with_strobe              ``sch_trigger_sync``   an accept in the cycle of a strobe                                      771
-accept_on_full_queue            ``sch_trigger_sync``   an accept dropped on a full queue                                        82
-queue_busy_level                ``sch_trigger_sync``   the accept queue at its busy level while enabled                     10,774
-event_id_jump                   ``sch_trigger_sync``   a queued accept whose event ID differs from the announced one           468
+accepts_on_adjacent_crossings   ``sch_trigger_sync``   an event whose window starts one crossing after the previous one      1,503
+accept_with_strobe              ``sch_trigger_sync``   an accept in the cycle of a strobe                                      936
+accept_on_full_queue            ``sch_trigger_sync``   an accept dropped on a full queue                                        61
+queue_busy_level                ``sch_trigger_sync``   the accept queue at its busy level while enabled                     24,679
+event_id_jump                   ``sch_trigger_sync``   a queued accept whose event ID differs from the announced one           471
 bank_swap                       ``sch_trigger_sync``   an accept that takes the other bank                                      25
 irregular_strobe                ``sch_trigger_sync``   an irregular strobe                                                      10
-window_before_irregular_strobe  ``sch_trigger_sync``   an event whose window starts before an irregular strobe                  57
-link_joins                      ``sch_trigger_sync``   an event that ends the joining of a link                                137
-second_frame_in_crossing        ``sch_link_ingress``   a crossing closed after a second frame                                  740
-bcid_mismatch_row               ``sch_link_ingress``   a row written BCID-mismatched                                         1,636
-quarantine_on_score             ``sch_link_ingress``   quarantine on the error score                                            54
+window_before_irregular_strobe  ``sch_trigger_sync``   an event whose window starts before an irregular strobe                  53
+link_joins                      ``sch_trigger_sync``   an event that ends the joining of a link                                226
+second_frame_in_crossing        ``sch_link_ingress``   a crossing closed after a second frame                                  768
+bcid_mismatch_row               ``sch_link_ingress``   a row written BCID-mismatched                                         2,477
+quarantine_on_score             ``sch_link_ingress``   quarantine on the error score                                            65
 quarantine_on_stuck             ``sch_link_ingress``   quarantine on the stuck limit                                             1
-quarantine_forced               ``sch_link_ingress``   quarantine forced by software                                             6
-rejoin_after_clean_run          ``sch_link_ingress``   a rejoin after the clean run                                             56
-joining_ends_by_age             ``sch_link_ingress``   joining ended 1,024 crossings after the clean-since crossing              3
+quarantine_forced               ``sch_link_ingress``   quarantine forced by software                                            27
+rejoin_after_clean_run          ``sch_link_ingress``   a rejoin after the clean run                                             69
+joining_ends_by_age             ``sch_link_ingress``   joining ended 1,024 crossings after the clean-since crossing              4
 window_overwritten              ``sch_event_builder``  a window lost because its rows were overwritten                          14
-window_expired_in_queue         ``sch_event_builder``  a window lost because its entry expired in the queue                    424
-window_at_oldest_row            ``sch_event_builder``  a window copied from the oldest row that the ring still holds             2
-derandomizer_full               ``sch_event_builder``  a live event waiting for a derandomizer slot                      1,849,716
-negative_amplitude              ``sch_filter_pipe``    a channel with a negative energy and an invalid phase               124,189
-amplitude_below_minimum         ``sch_filter_pipe``    a channel with a positive energy below the minimum amplitude        156,772
-full_scale_sample               ``sch_filter_pipe``    a channel with a sample at full scale                                53,588
-raw_dropped_on_credit           ``sch_packer``         raw samples dropped for lack of credit                               14,593
-raw_dropped_on_room             ``sch_packer``         raw samples dropped for lack of raw buffer room                          31
-record_buffer_short             ``sch_out_arbiter``    a record FIFO without room for one fragment                         476,156
-output_backpressure             ``sch_out_arbiter``    TVALID high with TREADY low                                         509,374
-packets_back_to_back            ``sch_out_arbiter``    a packet that starts in the cycle after the previous TLAST           58,971
-access_after_reset              ``sch_regs``           an APB transfer in the first cycle after reset                           60
+window_expired_in_queue         ``sch_event_builder``  a window lost because its entry expired in the queue                    339
+window_at_oldest_row            ``sch_event_builder``  a window copied from the oldest row that the ring still holds             1
+derandomizer_full               ``sch_event_builder``  a live event waiting for a derandomizer slot                        571,254
+negative_amplitude              ``sch_filter_pipe``    a channel with a negative energy and an invalid phase               167,126
+amplitude_below_minimum         ``sch_filter_pipe``    a channel with a positive energy below the minimum amplitude        190,005
+full_scale_sample               ``sch_filter_pipe``    a channel with a sample at full scale                                57,737
+raw_dropped_on_credit           ``sch_packer``         raw samples dropped for lack of credit                               18,726
+raw_dropped_on_room             ``sch_packer``         raw samples dropped for lack of raw buffer room                         184
+record_buffer_short             ``sch_out_arbiter``    a record FIFO without room for one fragment                         365,036
+output_backpressure             ``sch_out_arbiter``    TVALID high with TREADY low                                         519,822
+packets_back_to_back            ``sch_out_arbiter``    a packet that starts in the cycle after the previous TLAST           67,739
+access_after_reset              ``sch_regs``           an APB transfer in the first cycle after reset                           72
 store_refused_bank_in_use       ``sch_regs``           a coefficient command to a bank that is not idle                         18
 store_while_enabled             ``sch_regs``           a coefficient store accepted while the block is enabled                  11
-delay_write_refused             ``sch_regs``           a delay write refused on an active link                                   6
+delay_write_refused             ``sch_regs``           a delay write refused                                                   26
 counter_clear_meets_increment   ``sch_regs``           a counter clear in the cycle of an increment                              1
 sticky_set_meets_clear          ``sch_regs``           a sticky bit set in the cycle of its clear                                1
 ==============================  =====================  ================================================================  =========
 
-Every cover point was hit. Quarantine on the stuck limit, the counter clear
-that meets an increment and the sticky bit set in the cycle of its clear were
-hit once each.
+Every cover point was hit. Quarantine on the stuck limit, the window copied
+from the oldest row, the counter clear that meets an increment and the sticky
+bit set in the cycle of its clear were hit once each.

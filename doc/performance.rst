@@ -235,21 +235,93 @@ wrappers are built with ``SCH_ASAP7_MACROS`` defined, so they instantiate the
 platform's macros, which synthesis sees as black boxes from their Liberty
 files. OpenSTA then checks setup at the slow corner against the 3.125 ns clock
 of ``syn/constraint.sdc``, with inputs and outputs constrained at 20% of the
-period. Before placement the clock is ideal, nets carry no wire load and no
-buffer has been inserted for fanout, so every slack below is an estimate. Only
-data pins are timed, because the reset net is not yet buffered.
+period. Before placement the clock is ideal and nets carry wire-load
+estimates only, so every slack below is an estimate. Only data pins are
+timed, because the reset net is not yet buffered.
 
-``make synth`` synthesizes and times the whole block. It takes 18 minutes on
-eight shared cores, 15 of them in Yosys. ``make synth-units`` synthesizes each unit
-as its own top at the default configuration and times it with the same
-constraints, which puts a unit's ports at 20% of the period from a register.
-The ten units take 14 minutes with two jobs, of which the filter pipeline takes
-six and every other unit less than two.
+Synthesis leaves every net on the gate that drives it, and the crossing tick
+of the trigger synchronizer reaches about 110 loads through one gate. The
+timing is therefore reported twice: as synthesized, and after
+``repair_design`` has put buffer trees on nets of more than 24 loads, as the
+flow does after placement. ``make synth`` passes on the second figure and
+reports both.
+
+``make synth`` synthesizes and times the whole block in about 35 minutes on
+eight shared cores, 21 of them in Yosys. ``make synth-units`` synthesizes each
+unit as its own top at the default configuration and times it with the same
+constraints.
 
 Full build
 ~~~~~~~~~~
 
-=======================  ====
+==================================  ===========
+Figure (``make synth``)             Result
+==================================  ===========
+Standard cells                      727,883
+Flops                               69,732
+Macros                              148
+Standard cell area                  92,176 um^2
+Macro area                          96,875 um^2
+Worst setup slack, as synthesized   +167.6 ps
+Worst setup slack, buffered         +1,404.6 ps
+Total negative slack                0 ps
+==================================  ===========
+
+Every array over 4,096 bits is held in macros, as listed below. ``make synth``
+lists the largest arrays left in flops and fails if one of them holds more
+than 4,096 bits. The largest are the sample tags carried down each filter
+pipeline (3,613 bits over 29 stages), the per-link control registers (1,456
+bits) and the accept queue.
+
+=====================  =========  =========================================  =======  ==========================
+Array                  Words      Macros                                     Count    Use of the macros
+=====================  =========  =========================================  =======  ==========================
+Ring                   512 x 123  ``fakeram_256x128``                        32       all words, 123 of 128 bits
+Derandomizer           72 x 120   ``fakeregfile_128x64``                     32       72 of 128 words
+Coefficients a, b      192 x 288  ``fakeram7_256x256``, ``fakeram7_256x32``  4 and 4  192 of 256 words
+Coefficients g, h      192 x 288  ``fakeram7_256x256``, ``fakeram7_256x32``  4 and 4  192 of 256 words
+k1, k2, calib, thresh  192 x 64   ``fakeram_256x64``                         4        192 of 256 words
+Record and raw FIFOs   64 x 128   ``fakeregfile_64x64``                      64       all words and bits
+=====================  =========  =========================================  =======  ==========================
+
+Each link has one ring, one derandomizer and one record and one raw FIFO. Each
+pipeline has its own copy of both coefficient banks, so every coefficient array
+appears four times. Each wrapper keeps its last read word in flops, because
+the macro output is undefined after a write or an idle cycle, where the
+behavioral model holds it.
+
+Worst path of each unit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Worst setup slack in picoseconds of the paths that end in each unit of the
+full build, as synthesized and after buffering, with the logic depth and the
+largest fanout of the worst path as synthesized.
+
+=====================  =============  ========  =====  ======
+Unit                   Synthesized    Buffered  Depth  Fanout
+=====================  =============  ========  =====  ======
+Trigger synchronizer   +1,210.5       +1,939.8  4      109
+Accept queue           +2,050.2       +2,271.0  15     83
+Link ingress           +661.2         +1,404.6  14     109
+Event builder          +686.7         +2,014.3  14     109
+Scheduler              +1,636.9       +1,636.9  39     10
+Feeder                 +2,653.7       +2,653.7  8      9
+Filter, energy         +1,911.3       +1,911.3  31     10
+Filter, MAC            +1,863.7       +1,863.7  32     10
+Filter, phase          +2,135.4       +2,135.4  26     10
+Filter, quality        +1,856.6       +1,856.6  33     10
+Coefficient store      +2,777.1       +2,773.7  5      10
+Packer                 +2,141.3       +2,141.3  23     10
+Output arbiter         +167.6         +1,492.8  26     109
+Registers              +673.9         +1,636.9  12     109
+=====================  =============  ========  =====  ======
+
+Setup is met everywhere, and no path has been changed for timing. The paths
+below +1,200 ps as synthesized all pass the crossing tick. The output
+arbiter's two-stage pick alone has more than +1,200 ps in
+``make synth-unit-sch_out_arbiter``. Hold, routed wires and clock skew are
+checked only in the layout below.
+
 Layout
 ------
 

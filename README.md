@@ -17,14 +17,14 @@ fixed-point optimal filtering, and sends one fragment per live link on a
                      coefficient store ─► filter pipeline[p] ◄── channel feeder[p]
                                                   │
                                             packer[p] ─► record and raw FIFO[l] ─► output arbiter ─► AXI4-Stream
- APB ─► registers and counters
+ APB ─► registers and counters                                            (oldest accept first)
 ```
 
 ## Features
 
 - 4 to 16 links, 6 to 12 channels a link, windows of 5 to 9 samples (7 by
-  default), samples of 10 to 12 bits, one or two filter pipelines, set by one
-  build parameter `CFG` of type `sch_cfg_t`.
+  default), samples of 10 to 12 bits and one or two filter pipelines, set by
+  one build parameter `CFG` of type `sch_cfg_t`.
 - A 512-crossing ring a link with arrival delay, BCID check, frame-error,
   missing and second-frame detection, error score, stuck-link detection,
   quarantine and clean rejoin at an event boundary.
@@ -32,105 +32,93 @@ fixed-point optimal filtering, and sends one fragment per live link on a
   wait past the ring's reach, and detection of irregular strobes.
 - An eight-event derandomizer a link, per-link and combined busy.
 - Deficit round robin scheduling with per-link weights into two filter
-  pipelines, each reconstructing one channel a cycle.
+  pipelines. A link is granted again to its own feeder as soon as its rows
+  are read, so one link can stream into a pipeline.
 - Optimal filtering as the reference documents describe it: amplitude and
   phase as weighted sums, reciprocal by table, interpolation and one
   Newton-Raphson step, quality factor, parabolic phase correction and
   calibration, with saturation flags.
 - Two coefficient banks, swapped at a named event ID, with stores only to an
   idle bank.
-- Per-link record and raw FIFOs, raw readout charged against per-link token
-  buckets, and a deficit round robin output arbiter that sends whole
-  fragments back to back.
+- Per-link record and raw FIFOs of 64 words in register-file macros, raw
+  readout charged against per-link token buckets, and an output arbiter that
+  sends whole fragments back to back, oldest accept first.
+- Arrival delay writes refused while a link still has events to build.
 
 The ports, fragment format, arithmetic and registers are specified in
 `doc/interface.rst`. The software register header is `sw/sch_regs.h`.
+
+The builds simulated by the test suite are the default (16 links, 12
+channels, maximum window 9, 10-bit samples, two pipelines) and 4/6/5/10/1,
+16/6/9/10/1, 12/8/6/12/1, 7/11/7/11/2, 6/12/9/12/1, 4/6/5/10/2 and
+16/12/9/12/2 (links, channels, maximum window, sample width, pipelines).
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | SystemVerilog sources and the file list `sch_top.f` |
-| `dv/` | cocotb testbench, Python reference model and tests |
-| `doc/` | specification, design review, known issues |
-| `syn/` | elaboration and synthesis scripts |
+| `dv/` | cocotb testbench, Python reference model, tests, proofs, mutants and gate-level models |
+| `doc/` | specification, design review, performance, coverage, known issues |
+| `syn/` | elaboration, synthesis and layout configuration, constraints and report checks |
 | `sw/` | register header |
 
 ## Running
 
-The test command is `make ci`. It runs `make lint` and `make elab`, then the
-test suite once with coverage collected (`make test COVERAGE=1`), then
-`make formal` and `make mutants`, and last `make coverage`, which reports
-from the data of that one test run. `.ci/run` installs any missing Debian
-packages, creates `.venv` with the Python packages pinned in
-`dv/requirements.txt`, calls `make ci` and repeats the summary line of the
-test suite at the end. The tools are Verilator 5.052, slang, Yosys with
-`read_slang`, SymbiYosys, eqy, Python 3.11 and cocotb 2.1.
-
-Tests and mutants run `JOBS` at a time, which is the number of cores unless
-it is given (for example `make test JOBS=2` on a shared machine).
+The test command is `make ci`. `.ci/run` creates `.venv` with the Python
+packages of `dv/requirements.txt`, installs missing Debian packages and calls
+it. The tools are Verilator 5.052, slang, Yosys with `read_slang`,
+SymbiYosys, eqy, Python 3.11 and cocotb 2.1, and for the targets outside
+`make ci` the OpenROAD flow with the ASAP7 platform and Icarus Verilog 13.
 
 | Target | What it does |
 |---|---|
+| `make ci` | `lint`, `elab`, the test suite once with coverage, `formal`, `mutants`, then `coverage` |
 | `make lint` | Verilator `-Wall` and slang at the default and the smallest build |
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
-| `make test` | unit and top-level cocotb tests with assertions on |
-| `make test COVERAGE=1` | the same tests built with line, branch and cover-point coverage |
-| `make coverage` | the coverage figures and targets, from the data of the last `make test COVERAGE=1` |
+| `make test` | unit and top-level cocotb tests with assertions on (`COVERAGE=1` collects coverage) |
+| `make coverage` | line, branch and cover-point figures of the last `make test COVERAGE=1` |
+| `make formal` | SymbiYosys proofs, and their harnesses in Verilator on random inputs |
+| `make mutants` | the mutant table run against the test that must catch each mutant |
 | `make accuracy` | accuracy of the filter pipeline against the float64 model |
 | `make rate` | latency at a 1 MHz Poisson accept rate, 5,000 accepts, and full raw readout |
 | `make isolation` | latency and output shares with one bad, hot link and the output at 50% |
-| `make formal` | SymbiYosys proofs of ordering, ownership and progress |
-| `make mutants` | the mutant table run against the tests that must catch each mutant |
-| `make pnr` | ASAP7 layout of the block at a reduced size in the OpenROAD flow, then the report check |
-| `make gl-test` | one top-level test on the synthesized netlist of the layout build, in Icarus |
-| `make gl-reset` | reset of the same netlist from x, with every control output known after it |
+| `make synth` | ASAP7 synthesis of the default build and setup timing at the slow corner |
+| `make synth-units` | each unit synthesized and timed alone at the default build |
+| `make pnr` | layout of the reduced build, `PNR_BUILD=output` for the output arbiter alone |
+| `make gl-test`, `make gl-reset` | the layout build's netlist in Icarus: one top-level test, and reset from x |
 
-The steps of `make ci` took the times below with `JOBS=2` on an eight-core
-machine shared with other work (load average about 18). They were measured
-on the design as it was before the accept sequence number was added to the
-event descriptor, when 88 tests passed and 2 failed as expected.
-
-| Step | Time |
-|---|---|
-| `make lint` | 6 s |
-| `make elab` | 7 s |
-| `make test COVERAGE=1` | 31 min 46 s |
-| `make formal` | 1 min 30 s |
-| `make mutants` | 17 min 34 s |
-| `make coverage` | 2 s |
-| `make ci` | 51 min 5 s |
-
-A plain `make test` took 19 min 18 s under the same conditions. Before the
-suite ran once, `make ci` ran it both plain and with coverage.
-
-The mutant step was timed before the equivalence proofs were started first
-and given parallel jobs. Alone, that change took the longest proof from
-608 s to 327 s.
+Tests and mutants run `JOBS` at a time, the number of cores unless given.
 
 ## Measured results
 
 Each figure names the make target that measured it. The targets are those of
-the requirements.
+the requirements. Details are in `doc/accuracy.rst`, `doc/performance.rst`
+and `doc/coverage.rst`.
 
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
 | Energy error against float64, 10 to 12-bit samples, W 5 to 9 | 1 LSB | 0.513 LSB | `make accuracy` |
 | Phase error against float64, -25 to +25 ns | 0.1 ns | 0.0020 ns | `make accuracy` |
-| Latency at 1 MHz, 99.9th percentile, 5% occupancy | 640 cycles | 681 cycles (missed) | `make rate` |
+| Latency at 1 MHz, 99.9th percentile, 5% occupancy | 640 cycles | 605 cycles | `make rate` |
 | Busy crossings at 1 MHz | 0 | 0 | `make rate` |
-| Full raw readout at 1 MHz | no loss | no loss, 99.9th percentile 1,830 cycles | `make rate` |
-| Other links' latency with one bad link, output at 50% | within 20% | within 8.6% | `make isolation` |
-| Output shares with one bad link | within 5% of equal | within 0.15% | `make isolation` |
-| Line and branch coverage of the RTL | 90% | 99.9% and 99.8% | `make coverage` |
-| Formal proofs (FIFO, accept queue, builder, scheduler, output buffer) | proved | 5 of 5 unbounded | `make formal` |
+| Full raw readout at 1 MHz | no loss | no loss, 99.9th percentile 1,788 cycles | `make rate` |
+| Other links' latency with one bad link, output at 50% | within 20% | within 0.5% | `make isolation` |
+| Output shares with one bad link | within 5% of equal | within 0.16% | `make isolation` |
+| Scheduler shares, weights 2, 1, 1, 1, four links | within 5% of the weights | 0.400 for weight 2 on one pipeline, 0.254 on two (missed) | `make test` |
+| Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +167.6 ps as synthesized, +1,404.6 ps after buffering high-fanout nets | `make synth` |
+| Cells, flops, macros and area, full size | | 727,883 cells, 69,732 flops, 148 macros, 189,051 um^2 | `make synth` |
+| Layout, reduced block | routed, no DRC, no negative slack at WC and BC | not completed, stopped in clock tree synthesis at 301,380 cells | `make pnr` |
+| Layout, output arbiter alone at the reduced size | same | PNR_OUTPUT | `make pnr PNR_BUILD=output` |
+| Top-level test on the synthesized layout netlist | pass | GL_TEST | `make gl-test` |
+| Control outputs after reset from x | known | GL_RESET | `make gl-reset` |
+| Line and branch coverage of the RTL, cover points | 90%, every point | 100.0% of lines, 99.7% of branches, 34 of 34 cover points | `make coverage` |
+| Formal proofs (FIFO, accept queue, builder, scheduler, output buffer and arbiter) | proved | 6 of 6 by unbounded induction | `make formal` |
 | Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
-| Setup slack at 320 MHz, slow corner, before placement | 0 or more | +188 ps, 729,000 cells and 148 macros | `make synth` |
 
-`make ci` took 41 minutes on eight cores, and `make synth` takes 18 minutes.
-The filter pipeline has a latency of 29 cycles and 69 multipliers at a maximum
-window of 9. Details are in `doc/accuracy.rst`, `doc/performance.rst` and
-`doc/coverage.rst`.
+`bash .ci/run` took 22 minutes on eight cores (105 tests passed, 3 expected
+failures). The filter pipeline has a latency of 29 cycles and 69 multipliers at
+a maximum window of 9.
 
 ## Known issues
 
