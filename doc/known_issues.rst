@@ -52,9 +52,9 @@ feature is missing, and no data corruption or hang is known.
        not place 357 of the 23,618 hold buffers added to the input paths,
        with a port clock latency estimate that has since been lowered from
        250 to 150 ps. Routed nets, DRC and the slack of the whole block are
-       therefore not known. The output arbiter is laid out alone instead.
-   * - PNR_OUTPUT_ISSUE
-     - PNR_OUTPUT_REASON
+       therefore not known. The output arbiter laid out alone at the same size
+       passes (``make pnr PNR_BUILD=output``). A second run of the whole
+       reduced block was not made.
    * - RAM read hold registers
      - Every RAM wrapper keeps its last read word in flops, because a macro's
        read port is undefined after a write or an idle cycle. These registers

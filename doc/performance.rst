@@ -362,11 +362,11 @@ Port timing
 
 Input and output delays are a fifth of the period for setup, and inputs hold
 for 2% of the period. The neighbours are taken to be clocked through a tree
-like this block's, so every port delay carries an insertion delay of 250 ps.
-A trial clock tree of the output arbiter gave 236 ps at the fast corner and
-336 ps at the slow corner with parasitics estimated from placement. The same
-250 ps are the ideal clock latency before the clock tree is built, so timing
-before placement is the same as with no latency at all.
+like this block's, so every port delay carries a clock insertion delay of
+150 ps, which is the routed fast-corner insertion delay of the output arbiter
+(143 ps). The same 150 ps are the ideal clock latency before the clock tree is
+built, so timing before placement is the same as with no latency at all. The
+first layouts used 250 ps, the insertion delay estimated from placement.
 
 Synthesis and the reduced block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -404,7 +404,7 @@ register. After clock tree synthesis the worst hold slack was -838.3 ps on
 repair inserted 23,618 buffers to reach its 20 ps margin with estimated
 parasitics. Detailed placement then could not place 357 of those buffers, and
 the flow stopped. The clock tree of the whole block is much deeper than the
-250 ps that the SDC allows for the neighbours' clock tree, and nearly all of
+250 ps that the SDC then allowed for the neighbours' clock tree, and nearly all of
 that difference was repaired with buffers on the input paths.
 
 Output arbiter
@@ -412,40 +412,33 @@ Output arbiter
 
 ``make pnr PNR_BUILD=output`` lays out the output arbiter with its record and
 raw FIFOs and credit counters alone at the same size, through
-``syn/sch_layout_output.sv``, with the same configuration file and SDC.
-Synthesis gives 12,870 cells, 16 of them macros. The routed result is below,
-as read by ``make pnr-check PNR_BUILD=output``.
+``syn/sch_layout_output.sv``, with the same configuration file and SDC. The
+routed result is below, as read by ``make pnr-check PNR_BUILD=output``, and
+the layout passes.
 
 =====================================  ===================================
 Figure                                 Result
 =====================================  ===================================
-Die                                    136.68 x 136.68 um (18,681 um2)
-Standard cells after routing           15,604 (1,901 um2)
+Die                                    140.97 x 140.97 um (19,871 um2)
+Standard cells after routing           19,460 (2,366 um2)
 Macros                                 16 fakeregfile_64x64 (3,745 um2)
-Utilization of the core                31.2%
-Routed nets                            16,918 of 16,918
+Utilization of the core                31.7%
+Routed nets                            20,756 of 20,756
 Router DRC violations                  0
 Global route overflow                  0
-WC setup WNS and TNS                   0 and 0 (worst slack +1,097.5 ps)
-WC hold WNS and TNS                    0 and 0 (worst slack +101.1 ps)
-BC setup WNS and TNS                   0 and 0 (worst slack +1,771.1 ps)
-BC hold WNS and TNS                    -17.0 ps and -1,980.3 ps, missed
+WC setup WNS and TNS                   0 and 0 (worst slack +1,294.7 ps)
+WC hold WNS and TNS                    0 and 0 (worst slack +90.6 ps)
+BC setup WNS and TNS                   0 and 0 (worst slack +1,922.2 ps)
+BC hold WNS and TNS                    0 and 0 (worst slack +23.3 ps)
 =====================================  ===================================
 
-Hold fails at the fast corner on 249 endpoints, and the worst of them are
-output ports. Hold was repaired to a 20 ps margin after clock tree synthesis
-and again after global routing, both times with parasitics estimated from
-placement, which put the fast-corner clock insertion delay at 236 ps. With
-the parasitics extracted from the routed design it is 143 ps, so a register
-output now reaches a port before the 250 ps that the SDC allows for the
-neighbour's clock tree. The port latency estimate must be brought down to the
-routed insertion delay, or hold repaired after routing, and the layout run
-again.
-
-The first run of this build, before the port delays carried the clock
-insertion delay, stopped in clock tree synthesis. Every input needed about
-250 ps of hold buffering, and the resizer reached its buffer limit with the
-worst input path still at -204 ps.
+This is the third run of this build. The first, before the port delays
+carried a clock insertion delay, stopped in clock tree synthesis, because
+every input needed about 250 ps of hold buffering. The second, with 250 ps of
+insertion delay in the port delays, routed with no DRC violation but missed
+hold at the fast corner by 17.0 ps (TNS -1,980.3 ps) on output ports, because
+the routed fast-corner insertion delay is 143 ps against the 236 ps estimated
+from placement. The run above uses 150 ps and the arbiter of the release.
 
 Gate-level simulation
 ---------------------
