@@ -463,11 +463,13 @@ releases it and checks that ``busy_o``, ``link_busy_o``, ``m_axis_tvalid_o``,
 every reset cycle and in the 200 cycles that follow the two-cycle release of
 the reset synchronizer.
 
+Both were run on the netlist of the released RTL.
+
 =============  ========================================================  ======
 Target         Result                                                    Time
 =============  ========================================================  ======
-gl-test        pass, 61 accepts, 244 fragments checked, 55 raw channels  43 min
-               shipped, bank swap taken, 0 problems
+gl-test        pass, 60 accepts, 240 fragments checked, 62 raw channels  54 min
+               shipped, 0 problems
 gl-reset       pass, every control output known                          1 min
 =============  ========================================================  ======
 

@@ -110,7 +110,7 @@ and `doc/coverage.rst`.
 | Cells, flops, macros and area, full size | | 727,883 cells, 69,732 flops, 148 macros, 189,051 um^2 | `make synth` |
 | Layout, reduced block | routed, no DRC, no negative slack at WC and BC | not completed, stopped in clock tree synthesis at 301,380 cells | `make pnr` |
 | Layout, output arbiter alone at the reduced size | same | pass: 20,756 nets routed, 0 DRC, worst setup +1,294.7 ps (WC), worst hold +23.3 ps (BC) | `make pnr PNR_BUILD=output` |
-| Top-level test on the synthesized layout netlist | pass | GL_TEST | `make gl-test` |
+| Top-level test on the synthesized layout netlist | pass | pass, random traffic at the smallest build, 240 fragments bit-exact | `make gl-test` |
 | Control outputs after reset from x | known | every control output known in reset and 200 cycles after | `make gl-reset` |
 | Line and branch coverage of the RTL, cover points | 90%, every point | 100.0% of lines, 99.7% of branches, 34 of 34 cover points | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer and arbiter) | proved | 6 of 6 by unbounded induction | `make formal` |
