@@ -46,6 +46,14 @@ UNITS = {
     "sch_top": TOP_TEST,
 }
 
+# the jet trigger processor's units, its own table
+JTP_UNITS = {}
+
+BLOCKS = {
+    "rod": {"rtl": "rtl", "table": TABLE, "units": UNITS, "prefix": "M"},
+    "jtp": {"rtl": "rtl/jtp", "table": ROOT / "dv" / "jtp" / "mutants.rst", "units": JTP_UNITS, "prefix": "J"},
+}
+
 OPERATORS = ["relational", "arithmetic", "logical", "invert", "constant", "drop"]
 
 COLUMNS = ["Id", "Unit", "File", "Line", "Old text", "New text", "Class", "Test", "Result"]
@@ -381,9 +389,9 @@ class Candidate:
     sites: dict
 
 
-def scan(unit):
+def scan(unit, rtl="rtl"):
     """Candidate lines of a unit and its lines of logic."""
-    path = ROOT / "rtl" / f"{unit}.sv"
+    path = ROOT / rtl / f"{unit}.sv"
     lines = path.read_text().splitlines()
     one_bit = one_bit_names(lines)
     candidates = []
@@ -505,7 +513,7 @@ def scan(unit):
 
         found = sites(code, tokens, first)
         if any(found.values()):
-            candidates.append(Candidate(unit, f"rtl/{unit}.sv", number, raw.strip(), code, statement_kind, found))
+            candidates.append(Candidate(unit, f"{rtl}/{unit}.sv", number, raw.strip(), code, statement_kind, found))
     return candidates, logic_lines
 
 
@@ -650,9 +658,15 @@ def main():
     parser.add_argument("units", nargs="*", help="units whose own tests pass")
     parser.add_argument("--dry-run", action="store_true", help="print the rows without writing the table")
     parser.add_argument("--lines", action="store_true", help="print the lines of logic of every unit")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="rod", help="block whose table is drawn")
     args = parser.parse_args()
 
-    scans = {unit: scan(unit) for unit in UNITS if (ROOT / "rtl" / f"{unit}.sv").exists()}
+    block = BLOCKS[args.block]
+    units = block["units"]
+    table = block["table"]
+    scans = {
+        unit: scan(unit, block["rtl"]) for unit in units if (ROOT / block["rtl"] / f"{unit}.sv").exists()
+    }
     if args.lines:
         share = allocate(TOTAL, {unit: scans[unit][1] for unit in scans})
         for unit, (candidates, logic_lines) in scans.items():
@@ -665,7 +679,7 @@ def main():
     if unknown or not args.units:
         parser.error(f"units to draw, from: {', '.join(scans)}")
 
-    existing = read_table()
+    existing = read_table(table)
     drawn_units = {mutant.unit for mutant in existing}
     taken = {(mutant.file, mutant.line) for mutant in existing}
     pending = [unit for unit in scans if unit not in drawn_units]
@@ -706,7 +720,7 @@ def main():
     # operator by turns, first usable one from there
     new_rows = []
     number = max([int(mutant.ident[1:]) for mutant in existing] + [0])
-    for candidate in sorted(picked, key=lambda item: (list(UNITS).index(item.unit), item.line)):
+    for candidate in sorted(picked, key=lambda item: (list(units).index(item.unit), item.line)):
         count = len(existing) + len(new_rows)
         for step in range(len(OPERATORS)):
             operator = OPERATORS[(count + step) % len(OPERATORS)]
@@ -720,14 +734,14 @@ def main():
         number += 1
         new_rows.append(
             Mutant(
-                ident=f"M{number:02d}",
+                ident=f"{block['prefix']}{number:02d}",
                 unit=candidate.unit,
                 file=candidate.file,
                 line=candidate.line,
                 old=old,
                 new=new,
                 kind=candidate.kind,
-                test=UNITS[candidate.unit],
+                test=units[candidate.unit],
                 operator=operator,
             )
         )
@@ -736,7 +750,7 @@ def main():
         print(f"{mutant.ident} {mutant.unit:18} {mutant.line:4} {mutant.kind:7} {mutant.operator:10} "
               f"{mutant.old}  ->  {mutant.new}")
     if not args.dry_run:
-        write_table(existing + new_rows)
+        write_table(existing + new_rows, table)
     return 0
 
 

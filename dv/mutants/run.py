@@ -10,9 +10,10 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from draw import ROOT, TABLE, read_table, write_table
+from draw import BLOCKS, ROOT, read_table, write_table
 
 WORK = ROOT / "build" / "mutants"
+FILE_LIST = "rtl/sch_top.f"
 ACCEPTED_SURVIVORS = ("waived", "equivalent")
 
 
@@ -109,7 +110,7 @@ def run_equivalence(mutant, timeout, jobs):
     # the RAM wrappers are alike on both sides, so they are boxed and compared at their ports
     boxes = "--blackboxed-module sch_ram_1p --blackboxed-module sch_ram_1r1w"
     config = []
-    for side, file_list in (("gold", ROOT / "rtl" / "sch_top.f"), ("gate", folder / "rtl" / "sch_top.f")):
+    for side, file_list in (("gold", ROOT / FILE_LIST), ("gate", folder / FILE_LIST)):
         config += [
             f"[{side}]",
             f"read_slang --ignore-assertions -F {file_list} --top {mutant.unit} {boxes}",
@@ -142,9 +143,15 @@ def main():
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock seconds a run")
     parser.add_argument("--no-baseline", action="store_true", help="skip the runs on unmutated RTL")
     parser.add_argument("--update", action="store_true", help="write the results into the table")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="rod", help="block whose table is run")
     args = parser.parse_args()
 
-    mutants = read_table()
+    global WORK, FILE_LIST
+    table = BLOCKS[args.block]["table"]
+    if args.block == "jtp":
+        WORK = ROOT / "build" / "mutants-jtp"
+        FILE_LIST = "rtl/jtp/sch_jtp_top.f"
+    mutants = read_table(table)
     chosen = [mutant for mutant in mutants if not args.ids or mutant.ident in args.ids]
     missing = set(args.ids) - {mutant.ident for mutant in chosen}
     if missing:
@@ -192,7 +199,7 @@ def main():
         for mutant in mutants:
             if mutant.ident in results and mutant.result not in ACCEPTED_SURVIVORS:
                 mutant.result = results[mutant.ident]["result"]
-        write_table(mutants, TABLE)
+        write_table(mutants, table)
 
     for failure in failures:
         print(f"FAIL {failure}")
