@@ -1,7 +1,8 @@
 module sch_ram_1p #(
-    parameter  int unsigned DEPTH = 512,
-    parameter  int unsigned WIDTH = 128,
-    localparam int unsigned AddrW = $clog2(DEPTH)
+    parameter  int unsigned DEPTH     = 512,
+    parameter  int unsigned WIDTH     = 128,
+    parameter  bit          HOLD_READ = 1'b0,
+    localparam int unsigned AddrW     = $clog2(DEPTH)
 ) (
     input logic clk_i,
     input logic en_i,
@@ -17,6 +18,16 @@ module sch_ram_1p #(
   localparam bit UseMacros = DEPTH * WIDTH > FlopMaxBits;
 `else
   localparam bit UseMacros = 1'b0;
+`endif
+
+  // Simulation shows the undefined read word as x, or as a fixed pattern in Verilator, which has
+  // no x.
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  localparam logic [WIDTH-1:0] ReadPoison = WIDTH'({(WIDTH + 7) / 8{8'hA5}});
+`else
+  localparam logic [WIDTH-1:0] ReadPoison = 'x;
+`endif
 `endif
 
   if (UseMacros) begin : g_macro
@@ -42,10 +53,8 @@ module sch_ram_1p #(
     logic [MacroAW-1:0] macro_addr;
     logic [PadW-1:0] wdata;
     logic [Rows-1:0][PadW-1:0] row_rdata;
-    logic read_q;
     logic [RowW-1:0] row_q;
     logic [PadW-1:0] read_row;
-    logic [WIDTH-1:0] hold_q;
 
     assign addr = (RowW + MacroAW)'(addr_i);
     assign row = addr[MacroAW+:RowW];
@@ -104,20 +113,28 @@ module sch_ram_1p #(
 
     // read data
     always_ff @(posedge clk_i) begin
-      read_q <= en_i && !we_i;
       if (en_i && !we_i) begin
         row_q <= row;
       end
     end
 
-    // Keep the last read in flops, because the macro output is undefined after a write or an idle
-    // cycle, where the behavioral model holds it.
-    always_ff @(posedge clk_i) begin
-      hold_q <= rdata_o;
-    end
-
     assign read_row = row_rdata[row_q];
-    assign rdata_o  = read_q ? read_row[WIDTH-1:0] : hold_q;
+
+    // The macro output is undefined after a write or an idle cycle, so the word is kept here for a
+    // caller that takes it later than the cycle after its read.
+    if (HOLD_READ) begin : g_hold
+      logic read_q;
+      logic [WIDTH-1:0] hold_q;
+
+      always_ff @(posedge clk_i) begin
+        read_q <= en_i && !we_i;
+        hold_q <= rdata_o;
+      end
+
+      assign rdata_o = read_q ? read_row[WIDTH-1:0] : hold_q;
+    end else begin : g_direct
+      assign rdata_o = read_row[WIDTH-1:0];
+    end
 `endif
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
@@ -130,6 +147,13 @@ module sch_ram_1p #(
           rdata_o <= mem[addr_i];
         end
       end
+`ifndef SYNTHESIS
+      // The word is poisoned on every cycle that is not the cycle after a read, as a macro leaves
+      // it undefined, so a caller that relies on a held word fails its tests.
+      if (!HOLD_READ && !(en_i && !we_i)) begin
+        rdata_o <= ReadPoison;
+      end
+`endif
     end
   end
 

@@ -1,7 +1,8 @@
 module sch_ram_1r1w #(
-    parameter  int unsigned DEPTH = 64,
-    parameter  int unsigned WIDTH = 128,
-    localparam int unsigned AddrW = $clog2(DEPTH)
+    parameter  int unsigned DEPTH     = 64,
+    parameter  int unsigned WIDTH     = 128,
+    parameter  bit          HOLD_READ = 1'b0,
+    localparam int unsigned AddrW     = $clog2(DEPTH)
 ) (
     input logic clk_i,
     input logic we_i,
@@ -20,6 +21,16 @@ module sch_ram_1r1w #(
   localparam bit UseMacros = 1'b0;
 `endif
 
+  // Simulation shows the undefined read word as x, or as a fixed pattern in Verilator, which has
+  // no x.
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  localparam logic [WIDTH-1:0] ReadPoison = WIDTH'({(WIDTH + 7) / 8{8'hA5}});
+`else
+  localparam logic [WIDTH-1:0] ReadPoison = 'x;
+`endif
+`endif
+
   if (UseMacros) begin : g_macro
 `ifdef SCH_ASAP7_MACROS
     // 64 by 64 macros up to 64 words, 128 by 64 above
@@ -35,10 +46,8 @@ module sch_ram_1r1w #(
     logic [RowW+MacroAW-1:0] raddr;
     logic [Cols*MacroW-1:0] wdata;
     logic [Rows-1:0][Cols*MacroW-1:0] row_rdata;
-    logic read_q;
     logic [RowW-1:0] row_q;
     logic [Cols*MacroW-1:0] read_row;
-    logic [WIDTH-1:0] hold_q;
 
     assign waddr = (RowW + MacroAW)'(waddr_i);
     assign raddr = (RowW + MacroAW)'(raddr_i);
@@ -82,20 +91,28 @@ module sch_ram_1r1w #(
 
     // read data
     always_ff @(posedge clk_i) begin
-      read_q <= re_i;
       if (re_i) begin
         row_q <= raddr[MacroAW+:RowW];
       end
     end
 
-    // Keep the last read in flops, because the macro output is undefined between reads, where the
-    // behavioral model holds it.
-    always_ff @(posedge clk_i) begin
-      hold_q <= rdata_o;
-    end
-
     assign read_row = row_rdata[row_q];
-    assign rdata_o  = read_q ? read_row[WIDTH-1:0] : hold_q;
+
+    // The macro output is undefined between reads, so the word is kept here for a caller
+    // that takes it later than the cycle after its read.
+    if (HOLD_READ) begin : g_hold
+      logic read_q;
+      logic [WIDTH-1:0] hold_q;
+
+      always_ff @(posedge clk_i) begin
+        read_q <= re_i;
+        hold_q <= rdata_o;
+      end
+
+      assign rdata_o = read_q ? read_row[WIDTH-1:0] : hold_q;
+    end else begin : g_direct
+      assign rdata_o = read_row[WIDTH-1:0];
+    end
 `endif
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
@@ -110,6 +127,13 @@ module sch_ram_1r1w #(
       if (re_i) begin
         rdata_o <= mem[raddr_i];
       end
+`ifndef SYNTHESIS
+      // The word is poisoned on every cycle that is not the cycle after a read, as a macro leaves
+      // it undefined, so a caller that relies on a held word fails its tests.
+      if (!HOLD_READ && !re_i) begin
+        rdata_o <= ReadPoison;
+      end
+`endif
     end
   end
 

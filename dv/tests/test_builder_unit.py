@@ -137,7 +137,6 @@ class Bench:
         self.feeder_rows = []
         self.feeder_delay = 0
         self.read_pending = None
-        self.last_read = None
         self.pop_pending = False
         self.ring_data = (0, 0)
         self.prev = None
@@ -279,11 +278,8 @@ class Bench:
             assert data == self.read_pending, (
                 f"derandomizer row {data:#x}, expected {self.read_pending:#x}"
             )
-            self.last_read = self.read_pending
             self.read_pending = None
             self.stats["rows_read"] += 1
-        elif self.last_read is not None:
-            assert data == self.last_read, "derandomizer read data did not hold"
         if self.pop_pending:
             assert int(dut.event_ready_o.value) == 0, "event ready stayed high after the pop"
             self.pop_pending = False

@@ -393,10 +393,10 @@ class IngressBench:
             await RisingEdge(dut.clk_i)
             await ReadOnly()
 
-            # the ring refuses reads only in the cycle that it is written, and read data holds
+            # the ring refuses reads only in the cycle that it is written, and read data is defined
+            # only in the cycle after a granted read
             if phase == 1 and refused:
                 assert read(dut.ring_gnt_o) == 0
-                assert read(dut.ring_rdata_o) == self.last_data
             elif self.pending_read is not None:
                 assert read(dut.ring_gnt_o) == 1
             self.check_read()
