@@ -589,8 +589,14 @@ Offset   Name            Access  Reset          Fields
 A write of ``BANKn_WINDOW`` with W outside 5 to M is refused. A write of
 ``COEF_CMD`` is refused when the command is not 1 or 2, the link is not below
 L, the channel is not below C, or the bank is not idle. A load holds PREADY
-low until the record is in the staging area. ``SWAP_CTRL`` writes of zero have
-no effect. The arm can be cleared only by the swap or by reset.
+low until the record is in the staging area, which takes three wait states,
+so PREADY is high in its fourth access cycle. A store and a refused command
+have the one wait state of other transfers. These waits are fixed, whatever
+the traffic, the swap state and the pipelines' coefficient reads, because the
+coefficient store serves a command in the cycle after the write is taken and
+a command reaches only an idle bank, which no pipeline reads.
+``SWAP_CTRL`` writes of zero have no effect. The arm can be cleared only by
+the swap or by reset.
 
 Per-link registers
 ~~~~~~~~~~~~~~~~~~

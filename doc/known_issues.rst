@@ -55,12 +55,3 @@ feature is missing, and no data corruption or hang is known.
        therefore not known. The output arbiter laid out alone at the same size
        passes (``make pnr PNR_BUILD=output``). A second run of the whole
        reduced block was not made.
-   * - RAM read hold registers
-     - Every RAM wrapper keeps its last read word in flops, because a macro's
-       read port is undefined after a write or an idle cycle. These registers
-       take 10,544 flops, 15% of the block's flops, although the ring and the
-       coefficient store never read a held word. Removing them for those
-       callers needs a macro model in simulation that drives x when idle.
-   * - Coefficient load latency
-     - The specification gives no bound on the PREADY wait of a coefficient
-       load. The test of a load uses a watchdog of 200 cycles.

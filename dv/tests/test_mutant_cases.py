@@ -20,6 +20,7 @@ from tb.runner import ROOT, TB_TOP, run
 from test_filter_pipe import Case, FilterBench, exact_u, filter_sources, plain_coef, run_cases
 from test_output_unit import CONFIGS, SOURCES, Env, fill_credit, make_event, sent_after_first
 from test_scheduler_unit import REC_DEPTH, SchedulerBench, build_config, start_clock
+from test_top_coef_wait import LOAD_WAIT_BOUND
 
 SMALLEST = BuildConfig(links=4, channels=6, max_window=5, sample_width=10, pipelines=1)
 
@@ -182,9 +183,12 @@ async def coef_load_answers(dut):
         await bench.write(REG_STAGING + 4 * word, rng.getrandbits(32))
 
     # A load holds PREADY low until the record is back, and the bus driver waits for it without
-    # a limit, so the load runs as its own task under a cycle watchdog.
+    # a limit, so the load runs as its own task under a cycle watchdog. The driver takes the load
+    # at the first edge and the task ends one edge after the access cycle with PREADY high, so the
+    # watchdog allows these two edges, the setup cycle and the access cycles at the bound.
     load = cocotb.start_soon(bench.write(REG_COEF_CMD, 2 | command))
-    assert await bench.wait_until(lambda: load.done(), 200, "the load to answer"), "the load never answered"
+    limit = 2 + 1 + LOAD_WAIT_BOUND + 1
+    assert await bench.wait_until(lambda: load.done(), limit, "the load to answer"), "the load never answered"
 
     loaded = [await bench.read(REG_STAGING + 4 * word) for word in range(20)]
     wrong = [word for word in range(20) if loaded[word] != record[word]]
