@@ -639,6 +639,7 @@ Counter read and increment                      read returns the old value, the 
 Counter clear and increment                     counter is zero, the increment is lost
 Sticky bit set and its write-1-to-clear         bit stays set
 Swap taking effect and a bank write             cannot meet: bank writes are refused while armed
+Swap taking effect and a write arming the swap  the arm is clear afterwards, and one swap is made
 Two accepts for the same crossing               both queued as separate entries
 Global enable cleared and queued accepts        entries whose processing has not started expire
 Delay write and a strobe that ends a clean run  as stated under the per-link registers
