@@ -453,7 +453,8 @@ fragments.
 Busy
 ~~~~
 
-``busy_o`` is high in the cycle after any of these holds, and during reset:
+``busy_o`` is high during reset and while any of these holds, following each
+condition within three cycles:
 
 * the global enable is clear,
 * the queue holds at least the queue busy level of entries (twelve by
@@ -517,7 +518,7 @@ Offset   Name                Counts
 0x114    ACCEPTS_LOST        accepts dropped on a full queue
 0x118    EXPIRED             fragments sent with the expired flag, counted when taken
 0x11C    FRAGMENTS           fragments whose last word was transferred
-0x120    BUSY_XINGS          strobes at which ``busy_o`` was high
+0x120    BUSY_XINGS          strobes taken while ``busy_o`` was high
 0x124    TIMING_ERRORS       irregular and ignored strobes
 0x128    EVID_MISMATCH       queued accepts with an event ID jump
 =======  ==================  ===========================================================
