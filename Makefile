@@ -102,27 +102,42 @@ synth-unit-%:
 	TMPDIR=/tmp $(UNIT_FLOW) synth
 	$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 
-# PNR_BUILD=output lays out the output arbiter alone
-PNR_BUILD ?= layout
-PNR_DIR_layout := build/pnr
-PNR_DIR_output := build/pnr-output
-PNR_DIR = $(PNR_DIR_$(PNR_BUILD))
-PNR_FLOW = $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-           SCH_BUILD=$(PNR_BUILD)
-PNR_RESULTS := $(PNR_DIR_layout)/results/asap7/sch_layout/base
+# each unit of the block laid out alone at the layout size, as listed in syn/config.mk
+PNR_UNITS := $(shell $(MAKE) -s -f syn/config.mk --eval 'print-units: ; @echo $$(SCH_UNITS)' print-units)
+PNR_JOBS ?= 1
+PNR_DIR := build/pnr
+PNR_FLOW = $(MAKE) -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+           SCH_BUILD=$*
 
-# reduced-size layout in the stock flow, then the report check
-.PHONY: pnr pnr-check
+# every unit is run even when another fails, and a unit without a passing check fails the target
+.PHONY: pnr
 pnr:
-	mkdir -p $(PNR_DIR)
-	TMPDIR=/tmp $(PNR_FLOW)
-	$(MAKE) pnr-check
+	$(MAKE) -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)); status=$$?; \
+	for unit in $(PNR_UNITS); do \
+	  log=$(PNR_DIR)/$$unit/logs/asap7/sch_$$unit/base/check_pnr.log; \
+	  grep -q "^check_pnr: pass" $$log 2>/dev/null && echo "$$unit: pass" || \
+	    { echo "$$unit: fail or no report"; status=1; }; \
+	done; \
+	exit $$status
 
-pnr-check:
+pnr-unit-%:
+	mkdir -p $(PNR_DIR)/$*
+	TMPDIR=/tmp $(PNR_FLOW)
+	$(MAKE) pnr-check-$*
+
+pnr-check-%:
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/check_pnr.tcl RUN_LOG_NAME_STEM=check_pnr
 
+# the whole block at the layout size, synthesized for the gate-level runs
+LAYOUT_DIR := build/synth-layout
+.PHONY: synth-layout
+synth-layout:
+	mkdir -p $(LAYOUT_DIR)
+	TMPDIR=/tmp $(MAKE) -C $(LAYOUT_DIR) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SCH_BUILD=layout synth
+
 # gate-level runs of the layout build's synthesized netlist, in Icarus with the platform's cells
-GL_NETLIST ?= $(PNR_RESULTS)/1_2_yosys.v
+GL_NETLIST ?= $(LAYOUT_DIR)/results/asap7/sch_layout/base/1_2_yosys.v
 GL_DIR := build/gl
 GL_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
            $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -132,7 +147,7 @@ GL_MODELS := $(addprefix dv/gl/,sch_gl_fakeram.sv sch_gl_fakeregfile.sv fakeram_
 
 .PHONY: gl-test gl-reset gl-netlist
 gl-netlist:
-	@test -f $(GL_NETLIST) || { echo "no netlist at $(GL_NETLIST), run make pnr first"; exit 1; }
+	@test -f $(GL_NETLIST) || { echo "no netlist at $(GL_NETLIST), run make synth-layout first"; exit 1; }
 
 gl-test: gl-netlist
 	$(VENV)/bin/python dv/gl/run_gl_test.py --netlist $(GL_NETLIST)

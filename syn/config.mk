@@ -1,11 +1,34 @@
 SCH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # full: the block at its default size, synthesized and timed
-# layout: the block at 4 links, 6 channels, window 5, 10-bit samples and one pipeline, through to routing
-# output: the output arbiter and its FIFOs alone at the layout size, through to routing
+# layout: the block at 4 links, 6 channels, window 5, 10-bit samples and one pipeline, synthesized
+# for the gate-level runs
+# any name in SCH_UNITS: that unit alone as the top, laid out at the layout size
 SCH_BUILD ?= full
 
 export PLATFORM = asap7
+
+# unit builds, smallest first, with each top module and its parameters
+SCH_UNITS = scheduler ingress feeder sync output packer regs phase coef builder mac energy quality
+SCH_LAYOUT_CFG = CFG '{4,6,5,10,1,64,64}
+sch_top_feeder = sch_feeder
+sch_top_scheduler = sch_scheduler
+sch_top_phase = sch_filter_phase
+sch_top_sync = sch_trigger_sync
+sch_top_packer = sch_packer
+sch_top_regs = sch_regs
+sch_top_output = sch_out_arbiter
+sch_top_mac = sch_filter_mac
+sch_top_energy = sch_filter_energy
+sch_top_quality = sch_filter_quality
+sch_top_builder = sch_event_builder
+sch_top_ingress = sch_link_ingress
+sch_top_coef = sch_coef_store
+sch_params_mac = WINDOW 5
+sch_params_quality = WINDOW 5
+sch_params_phase =
+sch_params_energy =
+SCH_UNIT_TOP = $(sch_top_$(SCH_BUILD))
 
 # sources
 export VERILOG_FILES = $(addprefix $(SCH_ROOT)/rtl/,$(filter %.sv,$(shell cat $(SCH_ROOT)/rtl/sch_top.f)))
@@ -13,13 +36,15 @@ ifeq ($(SCH_BUILD),layout)
 export DESIGN_NAME = sch_layout_top
 export DESIGN_NICKNAME = sch_layout
 export VERILOG_FILES += $(SCH_ROOT)/syn/sch_layout_top.sv
-else ifeq ($(SCH_BUILD),output)
-export DESIGN_NAME = sch_layout_output
-export DESIGN_NICKNAME = sch_output
-export VERILOG_FILES += $(SCH_ROOT)/syn/sch_layout_output.sv
-else
+else ifneq ($(SCH_UNIT_TOP),)
+export DESIGN_NAME = $(SCH_UNIT_TOP)
+export DESIGN_NICKNAME = sch_$(SCH_BUILD)
+export VERILOG_TOP_PARAMS = $(if $(filter undefined,$(origin sch_params_$(SCH_BUILD))),$(SCH_LAYOUT_CFG),$(sch_params_$(SCH_BUILD)))
+else ifeq ($(SCH_BUILD),full)
 export DESIGN_NAME = sch_top
 export DESIGN_NICKNAME = sch
+else
+$(error unknown SCH_BUILD $(SCH_BUILD))
 endif
 export VERILOG_DEFINES = -D SCH_ASAP7_MACROS
 export SDC_FILE = $(SCH_ROOT)/syn/constraint.sdc
@@ -52,13 +77,14 @@ export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# reduced layout
-ifneq ($(filter layout output,$(SCH_BUILD)),)
-export NUM_CORES ?= 4
-# The core is left sparse so that the wires to the 16 to 32 macros and their pins can route.
+# reduced layout and unit builds
+ifneq ($(SCH_BUILD),full)
+# three cores a run, so that two runs share the machine with simulations
+export NUM_CORES ?= 3
+# The core is left sparse so that the wires to the macros and their pins can route.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.60
-# Hold is repaired with a 20 ps margin, because its slack moves once the design is routed and
-# extracted.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired with a 50 ps margin, because its slack moves once the design is routed and
+# extracted. With 20 ps the feeder's registered outputs lost up to 22 ps after detailed routing.
+export HOLD_SLACK_MARGIN = 50
 endif

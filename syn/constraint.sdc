@@ -23,5 +23,8 @@ set_output_delay -clock clk -network_latency_included -max \
 set_output_delay -clock clk -network_latency_included -min [expr {-$clk_latency}] [all_outputs]
 
 # No timed path from the reset port, because the reset is asserted asynchronously and released
-# through the reset synchronizer.
-set_false_path -from [get_ports rst_ni]
+# through the reset synchronizer. Datapath units such as the filter stages have no reset.
+set reset_port [get_ports -quiet rst_ni]
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port
+}

@@ -85,8 +85,9 @@ SymbiYosys, eqy, Python 3.11 and cocotb 2.1, and for the targets outside
 | `make isolation` | latency and output shares with one bad, hot link and the output at 50% |
 | `make synth` | ASAP7 synthesis of the default build and setup timing at the slow corner |
 | `make synth-units` | each unit synthesized and timed alone at the default build |
-| `make pnr` | layout of the reduced build, `PNR_BUILD=output` for the output arbiter alone |
-| `make gl-test`, `make gl-reset` | the layout build's netlist in Icarus: one top-level test, and reset from x |
+| `make pnr` | layout of every unit alone at the layout build, `make pnr-unit-<unit>` for one |
+| `make synth-layout` | ASAP7 synthesis of the whole layout build, the netlist of the gate-level runs |
+| `make gl-test`, `make gl-reset` | the netlist of `make synth-layout` in Icarus: one top-level test, and reset from x |
 
 Tests and mutants run `JOBS` at a time, the number of cores unless given.
 
