@@ -8,26 +8,29 @@ SCH_BUILD ?= full
 
 export PLATFORM = asap7
 
-# unit builds, smallest first, with each top module and its parameters
+# unit builds, smallest first, with each top module
 SCH_UNITS = scheduler ingress feeder sync output packer regs phase coef builder mac energy quality
-SCH_LAYOUT_CFG = CFG '{4,6,5,10,1,64,64}
-sch_top_feeder = sch_feeder
 sch_top_scheduler = sch_scheduler
-sch_top_phase = sch_filter_phase
+sch_top_ingress = sch_link_ingress
+sch_top_feeder = sch_feeder
 sch_top_sync = sch_trigger_sync
+sch_top_output = sch_out_arbiter
 sch_top_packer = sch_packer
 sch_top_regs = sch_regs
-sch_top_output = sch_out_arbiter
+sch_top_phase = sch_filter_phase
+sch_top_coef = sch_coef_store
+sch_top_builder = sch_event_builder
 sch_top_mac = sch_filter_mac
 sch_top_energy = sch_filter_energy
 sch_top_quality = sch_filter_quality
-sch_top_builder = sch_event_builder
-sch_top_ingress = sch_link_ingress
-sch_top_coef = sch_coef_store
-sch_params_mac = WINDOW 5
-sch_params_quality = WINDOW 5
+
+# The layout configuration is written without spaces, because the flow splits its top-level
+# parameters at spaces. The filter stages take their window or nothing.
+SCH_LAYOUT_CFG = CFG '{links:4,channels:6,max_window:5,sample_width:10,pipelines:1,record_fifo_depth:64,raw_fifo_depth:64}
 sch_params_phase =
+sch_params_mac = WINDOW 5
 sch_params_energy =
+sch_params_quality = WINDOW 5
 SCH_UNIT_TOP = $(sch_top_$(SCH_BUILD))
 
 # sources
