@@ -55,3 +55,10 @@ feature is missing, and no data corruption or hang is known.
        therefore not known. The output arbiter laid out alone at the same size
        passes (``make pnr PNR_BUILD=output``). A second run of the whole
        reduced block was not made.
+   * - Gate-level runs not repeated (``make gl-test``, ``make gl-reset``)
+     - Both passed on the layout build's netlist from before the RAM read
+       hold registers were removed. They need that netlist synthesized again
+       by the layout flow, and ``make gl-test`` takes about an hour, so they
+       have not been run since. The macro path of the wrappers without the
+       hold registers has been simulated only in Verilator at RTL, with the
+       macro models of ``dv/gl/``.

@@ -240,14 +240,14 @@ estimates only, so every slack below is an estimate. Only data pins are
 timed, because the reset net is not yet buffered.
 
 Synthesis leaves every net on the gate that drives it, and the crossing tick
-of the trigger synchronizer reaches about 110 loads through one gate. The
+of the trigger synchronizer reaches about 90 loads through one gate. The
 timing is therefore reported twice: as synthesized, and after
 ``repair_design`` has put buffer trees on nets of more than 24 loads, as the
 flow does after placement. ``make synth`` passes on the second figure and
 reports both.
 
 ``make synth`` synthesizes and times the whole block in about 35 minutes on
-eight shared cores, 21 of them in Yosys. ``make synth-units`` synthesizes each
+eight shared cores, 22 of them in Yosys. ``make synth-units`` synthesizes each
 unit as its own top at the default configuration and times it with the same
 constraints.
 
@@ -257,15 +257,18 @@ Full build
 ==================================  ===========
 Figure (``make synth``)             Result
 ==================================  ===========
-Standard cells                      727,883
-Flops                               69,732
+Standard cells                      687,137
+Flops                               59,112
 Macros                              148
-Standard cell area                  92,176 um^2
+Standard cell area                  85,316 um^2
 Macro area                          96,875 um^2
-Worst setup slack, as synthesized   +167.6 ps
+Worst setup slack, as synthesized   +299.2 ps
 Worst setup slack, buffered         +1,404.6 ps
 Total negative slack                0 ps
 ==================================  ===========
+
+The RAM wrappers no longer keep their last read word in flops, which took out
+10,620 flops and 40,746 cells against the previous run of ``make synth``.
 
 Every array over 4,096 bits is held in macros, as listed below. ``make synth``
 lists the largest arrays left in flops and fails if one of them holds more
@@ -286,9 +289,16 @@ Record and raw FIFOs   64 x 128   ``fakeregfile_64x64``                      64 
 
 Each link has one ring, one derandomizer and one record and one raw FIFO. Each
 pipeline has its own copy of both coefficient banks, so every coefficient array
-appears four times. Each wrapper keeps its last read word in flops, because
-the macro output is undefined after a write or an idle cycle, where the
-behavioral model holds it.
+appears four times. Every caller takes a read word in the cycle after its
+read, so no wrapper keeps the word in flops. A wrapper built with
+``HOLD_READ`` set holds its last read word for a caller that takes it later.
+In simulation the flop arrays of the wrappers return a poisoned word on every
+cycle that is not the cycle after a read (x in Icarus, a fixed pattern in
+Verilator), as a macro leaves it undefined, so a caller that relies on a held
+word fails its tests. The random traffic test of ``test_top_builds`` at the
+smallest build and seed 211 also passed in Verilator with ``SCH_ASAP7_MACROS``
+defined and the macro models of ``dv/gl/`` in place of the macros, whose x
+Verilator replaces with random values (a run outside the committed tests).
 
 Worst path of each unit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -300,20 +310,20 @@ largest fanout of the worst path as synthesized.
 =====================  =============  ========  =====  ======
 Unit                   Synthesized    Buffered  Depth  Fanout
 =====================  =============  ========  =====  ======
-Trigger synchronizer   +1,210.5       +1,939.8  4      109
+Trigger synchronizer   +1,324.9       +1,939.8  4      93
 Accept queue           +2,050.2       +2,271.0  15     83
-Link ingress           +661.2         +1,404.6  14     109
-Event builder          +686.7         +2,014.3  14     109
+Link ingress           +781.9         +1,404.6  14     93
+Event builder          +806.8         +2,044.7  14     93
 Scheduler              +1,636.9       +1,636.9  39     10
-Feeder                 +2,653.7       +2,653.7  8      9
-Filter, energy         +1,911.3       +1,911.3  31     10
-Filter, MAC            +1,863.7       +1,863.7  32     10
+Feeder                 +2,665.8       +2,665.8  9      10
+Filter, energy         +1,948.0       +1,948.0  28     10
+Filter, MAC            +1,877.6       +1,877.6  29     10
 Filter, phase          +2,135.4       +2,135.4  26     10
-Filter, quality        +1,856.6       +1,856.6  33     10
-Coefficient store      +2,777.1       +2,773.7  5      10
-Packer                 +2,141.3       +2,141.3  23     10
-Output arbiter         +167.6         +1,492.8  26     109
-Registers              +673.9         +1,636.9  12     109
+Filter, quality        +1,862.6       +1,862.6  31     10
+Coefficient store      +2,579.6       +2,581.6  5      13
+Packer                 +2,142.2       +2,142.2  22     10
+Output arbiter         +299.2         +1,533.0  27     93
+Registers              +794.0         +1,637.2  12     93
 =====================  =============  ========  =====  ======
 
 Setup is met everywhere, and no path has been changed for timing. The paths
@@ -449,8 +459,7 @@ with the platform's RVT standard cell models and ``empty.v``. Both fail when
 the netlist is missing. The platform's macro models are not usable, so
 behavioral models of the macros are in ``dv/gl/``. They drive x on the read
 port after a write, an idle cycle or a read of the word being written, and
-they spoil the whole array on a write with an unknown enable or address. The
-RAM wrappers must therefore hold their own read data.
+they spoil the whole array on a write with an unknown enable or address.
 
 ``make gl-test`` runs the random traffic test of ``test_top_builds`` at its
 smallest build and seed 211 through ``dv/gl/sch_gl_tb_top.sv``, with the
@@ -463,7 +472,8 @@ releases it and checks that ``busy_o``, ``link_busy_o``, ``m_axis_tvalid_o``,
 every reset cycle and in the 200 cycles that follow the two-cycle release of
 the reset synchronizer.
 
-Both were run on the netlist of the released RTL.
+Both were run on the netlist of the released RTL, before the read hold
+registers were removed from the RAM wrappers, and have not been run since.
 
 =============  ========================================================  ======
 Target         Result                                                    Time

@@ -106,12 +106,12 @@ and `doc/coverage.rst`.
 | Other links' latency with one bad link, output at 50% | within 20% | within 0.5% | `make isolation` |
 | Output shares with one bad link | within 5% of equal | within 0.16% | `make isolation` |
 | Scheduler shares, weights 2, 1, 1, 1, four links | within 5% of the weights | 0.400 for weight 2 on one pipeline, 0.254 on two (missed) | `make test` |
-| Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +167.6 ps as synthesized, +1,404.6 ps after buffering high-fanout nets | `make synth` |
-| Cells, flops, macros and area, full size | | 727,883 cells, 69,732 flops, 148 macros, 189,051 um^2 | `make synth` |
+| Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +299.2 ps as synthesized, +1,404.6 ps after buffering high-fanout nets | `make synth` |
+| Cells, flops, macros and area, full size | | 687,137 cells, 59,112 flops, 148 macros, 182,191 um^2 | `make synth` |
 | Layout, reduced block | routed, no DRC, no negative slack at WC and BC | not completed, stopped in clock tree synthesis at 301,380 cells | `make pnr` |
 | Layout, output arbiter alone at the reduced size | same | pass: 20,756 nets routed, 0 DRC, worst setup +1,294.7 ps (WC), worst hold +23.3 ps (BC) | `make pnr PNR_BUILD=output` |
-| Top-level test on the synthesized layout netlist | pass | pass, random traffic at the smallest build, 240 fragments bit-exact | `make gl-test` |
-| Control outputs after reset from x | known | every control output known in reset and 200 cycles after | `make gl-reset` |
+| Top-level test on the synthesized layout netlist | pass | pass, random traffic at the smallest build, 240 fragments bit-exact, on the netlist before the RAM read hold registers were removed (not rerun) | `make gl-test` |
+| Control outputs after reset from x | known | every control output known in reset and 200 cycles after, on the netlist before the RAM read hold registers were removed (not rerun) | `make gl-reset` |
 | Line and branch coverage of the RTL, cover points | 90%, every point | 100.0% of lines, 99.7% of branches, 34 of 34 cover points | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer and arbiter) | proved | 6 of 6 by unbounded induction | `make formal` |
 | Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
