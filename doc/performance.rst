@@ -295,10 +295,11 @@ read, so no wrapper keeps the word in flops. A wrapper built with
 In simulation the flop arrays of the wrappers return a poisoned word on every
 cycle that is not the cycle after a read (x in Icarus, a fixed pattern in
 Verilator), as a macro leaves it undefined, so a caller that relies on a held
-word fails its tests. The random traffic test of ``test_top_builds`` at the
-smallest build and seed 211 also passed in Verilator with ``SCH_ASAP7_MACROS``
-defined and the macro models of ``dv/gl/`` in place of the macros, whose x
-Verilator replaces with random values (a run outside the committed tests).
+word fails its tests. The random traffic test of ``test_top_builds`` at its
+smallest and its seven-link, two-pipeline builds also passed in Verilator with
+``SCH_ASAP7_MACROS`` defined and the macro models of ``dv/gl/`` in place of
+the macros, whose x Verilator replaces with a value drawn at random for the
+run. These two runs are outside the committed tests.
 
 Worst path of each unit
 ~~~~~~~~~~~~~~~~~~~~~~~
