@@ -373,11 +373,10 @@ An entry is expired, and stays so, when any of these holds:
 
 * at its accept, dist is 504 or more,
 * at its accept, a is before the first crossing F processed since reset or
-  since the global enable was last set, and the crossing K − A processed last
-  is fewer than 504 crossings after F. Until a strobe has started that
-  processing, F is K + 1 − A. Once 504 crossings have been processed, every
-  accept that is not expired by its distance names a crossing at or after F,
-  and the test is no longer made, so it never wraps,
+  since the global enable was last set, and K − F is below 504. Until a
+  strobe has started that processing, F is K + 1 − A. Once K is 504 crossings
+  past F, every accept that is not expired by its distance names a crossing at
+  or after F, so the test is no longer made and never wraps,
 * at a strobe, K − a is 504 or more for the crossing K that the strobe opens,
 * a write clears the global enable while the processing of a has not started.
 
