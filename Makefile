@@ -103,7 +103,7 @@ synth-unit-%:
 	$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 
 # each unit of the block laid out alone at the layout size, as listed in syn/config.mk
-PNR_UNITS := $(shell $(MAKE) -s -f syn/config.mk --eval 'print-units: ; @echo $$(SCH_UNITS)' print-units)
+PNR_UNITS := $(shell sed -n 's/^SCH_UNITS = //p' syn/config.mk)
 PNR_JOBS ?= 1
 PNR_DIR := build/pnr
 PNR_FLOW = $(MAKE) -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -120,8 +120,10 @@ pnr:
 	done; \
 	exit $$status
 
+# a check report of an earlier run must not stand for this one
 pnr-unit-%:
 	mkdir -p $(PNR_DIR)/$*
+	rm -f $(PNR_DIR)/$*/logs/asap7/sch_$*/base/check_pnr.log
 	TMPDIR=/tmp $(PNR_FLOW)
 	$(MAKE) pnr-check-$*
 
