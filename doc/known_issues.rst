@@ -44,21 +44,25 @@ feature is missing, and no data corruption or hang is known.
        record room, no double grant of one slot, the bound-feeder rule, no
        link in two pipelines, consistent counts). The earlier bound on the
        wait of an eligible link was not carried over.
-   * - Layout of the reduced block not completed (``make pnr``)
-     - At 4 links, 6 channels, W = 5 and one pipeline the block synthesizes
-       to 301,380 cells, ten times what routes in an hour on the build
-       machine, and the filter pipeline alone is about 123,000 cells. The one
-       run stopped in clock tree synthesis, where detailed placement could
-       not place 357 of the 23,618 hold buffers added to the input paths,
-       with a port clock latency estimate that has since been lowered from
-       250 to 150 ps. Routed nets, DRC and the slack of the whole block are
-       therefore not known. The output arbiter laid out alone at the same size
-       passes (``make pnr PNR_BUILD=output``). A second run of the whole
-       reduced block was not made.
-   * - Gate-level runs not repeated (``make gl-test``, ``make gl-reset``)
-     - Both passed on the layout build's netlist from before the RAM read
-       hold registers were removed. They need that netlist synthesized again
-       by the layout flow, and ``make gl-test`` takes about an hour, so they
-       have not been run since. The macro path of the wrappers without the
-       hold registers has been simulated only in Verilator at RTL, with the
-       macro models of ``dv/gl/``.
+   * - Layout of the units not complete (``make pnr`` fails)
+     - The whole block is laid out unit by unit, because its layout build
+       (4 links, 6 channels, W = 5, one pipeline) synthesizes to 293,370
+       cells and the build machine routes about 60,000. Of the 13 units the
+       scheduler, the link ingress and the feeder pass. The phase stage
+       misses hold at the fast corner by 3.8 ps on its registered output
+       ``valid_o`` (``make pnr-unit-phase``), in its one run, made with a
+       hold margin of 20 ps before the margin was raised to 50 ps. The
+       quality stage was stopped in detailed routing, and the trigger
+       synchronizer and the output arbiter had not finished it. All three had
+       no overflow and positive setup and hold slack at both corners after
+       global routing. The packer, the registers, the coefficient store, the
+       event builder and the multiply-accumulate and energy stages were not
+       laid out. An earlier layout of the whole layout build stopped in clock
+       tree synthesis.
+   * - Gate-level test not repeated (``make gl-test``)
+     - It passed on the layout build's netlist from before the RAM read hold
+       registers were removed, and takes about an hour, so it has not been
+       run on the netlist of ``make synth-layout`` without them.
+       ``make gl-reset`` has, and passes. The macro path of the wrappers
+       without the hold registers has otherwise been simulated only in
+       Verilator at RTL, with the macro models of ``dv/gl/``.

@@ -336,29 +336,51 @@ checked only in the layout below.
 Layout
 ------
 
-``make pnr`` runs the stock OpenROAD flow on ASAP7 at 320 MHz from
-``syn/config.mk`` and ``syn/constraint.sdc``, in a work folder under
-``build/``, and then checks its reports with ``syn/check_pnr.tcl``. The full
-block is far past 40,000 cells, so the layout build (``SCH_BUILD = layout``)
-instantiates ``sch_top`` at 4 links, 6 channels, a maximum window of 5, 10-bit
-samples, one pipeline and 64-word record and raw FIFOs through the wrapper
-``syn/sch_layout_top.sv``. Setup and hold are checked at the slow corner (WC) and
-at the fast corner (BC).
+The block is laid out unit by unit, because no build of the whole block fits
+a layout run on the build machine. At its layout build (4 links, 6 channels,
+a maximum window of 5, 10-bit samples, one pipeline, 64-word record and raw
+FIFOs) the block synthesizes to 293,370 cells in ``make synth-layout``
+(301,380 before the RAM wrappers lost their read hold registers), while a
+machine with 24 GB routes about 60,000 cells, and a run of that size takes
+about 18 GB. The filter pipeline alone is about 123,000 cells at this size, so
+no smaller configuration brings the whole block within reach.
 
-The RAM wrappers map an array to macros when it is larger than 4,096 bits. At
-the layout size that gives the following macros.
+``make pnr`` runs the stock OpenROAD flow on ASAP7 at 320 MHz for each unit
+below, with the unit as its own top, and then checks the unit's reports with
+``syn/check_pnr.tcl``. Every unit uses the one ``syn/config.mk`` and
+``syn/constraint.sdc``. The variable ``SCH_BUILD`` names the unit, and the
+configuration file selects its top module and passes the layout build as the
+top-level parameter ``CFG``, so no unit needs a wrapper. The filter stages
+have fixed widths and take only their window. ``make pnr-unit-<unit>`` lays
+out one unit in ``build/pnr/<unit>``, and ``make pnr-check-<unit>`` reads a
+finished run again. The units run one after another, or ``PNR_JOBS`` at a
+time, each on three cores. ``make pnr`` runs every unit even when one fails,
+lists the result of each, and fails when a unit fails its check or has no
+check report.
 
-==========================  ============  =====================================  =====
-Array                       Words x bits  Macros for each array                  Total
-==========================  ============  =====================================  =====
-Ring of each link           512 x 63      2 fakeram_256x64                       8
-a and b of each bank        24 x 288      fakeram7_256x256 and fakeram7_256x32   4
-g and h of each bank        24 x 288      fakeram7_256x256 and fakeram7_256x32   4
-Record FIFO of each link    64 x 128      2 fakeregfile_64x64                    8
-Raw FIFO of each link       64 x 128      2 fakeregfile_64x64                    8
-Derandomizer of each link   40 x 60       none, flops                            0
-Other coefficients, bank    24 x 64       none, flops                            0
-==========================  ============  =====================================  =====
+==========  =======================  ============================================
+Unit        Top module               Contents
+==========  =======================  ============================================
+scheduler   ``sch_scheduler``        scheduler for 4 links and one pipeline
+ingress     ``sch_link_ingress``     one link ingress with its ring
+                                     (2 ``fakeram_256x64``)
+feeder      ``sch_feeder``           one feeder
+sync        ``sch_trigger_sync``     trigger synchronizer with the accept queue
+output      ``sch_out_arbiter``      output arbiter with the record and raw
+                                     FIFOs of 4 links (16 ``fakeregfile_64x64``)
+                                     and the raw credit counters
+packer      ``sch_packer``           one packer with its FIFOs
+regs        ``sch_regs``             APB registers for 4 links
+phase       ``sch_filter_phase``     phase stage with the reciprocal
+coef        ``sch_coef_store``       coefficient store, both banks
+                                     (4 ``fakeram7_256x256``,
+                                     4 ``fakeram7_256x32``)
+builder     ``sch_event_builder``    one event builder with its derandomizer
+                                     (40 x 60, in flops at this size)
+mac         ``sch_filter_mac``       multiply-accumulate stage, window 5
+energy      ``sch_filter_energy``    energy stage
+quality     ``sch_filter_quality``   quality stage, window 5
+==========  =======================  ============================================
 
 The check script fails when a report, log or section that it reads is
 missing. It reads the routed design and its parasitics for the die, cells,
@@ -366,97 +388,113 @@ macros, utilization, routed nets and the slack at each corner, the router's log
 and DRC report, the congestion table of global routing and the timing sections
 of ``6_finish.rpt``. A layout passes when every signal net is routed, the
 router reports no DRC violation, global routing has no overflow and no setup
-or hold slack is negative at either corner.
+or hold slack is negative at the slow (WC) or the fast (BC) corner.
+
+Unit results
+~~~~~~~~~~~~
+
+Each routed result below is read by ``make pnr-check-<unit>``. Cells are the
+standard cells of the routed design without fillers and tap cells, and the
+area is that of the standard cells and macros. Slack is the worst at each
+corner in picoseconds, from the routed design with its extracted parasitics.
+Every routed unit has all its nets routed, no router DRC violation and no
+global route overflow.
+
+==========  ======  ======================  ==========  ========  =======  ========  =======  ===========
+Unit        Cells   Macros                  Area (um2)  WC setup  WC hold  BC setup  BC hold  Result
+==========  ======  ======================  ==========  ========  =======  ========  =======  ===========
+scheduler   2,934   none                    307         +1,399.1  +86.0    +1,940.0  +7.6     pass
+ingress     3,547   2 ``fakeram_256x64``    1,816       +1,709.7  +67.6    +1,813.9  +29.0    pass
+feeder      5,370   none                    750         +2,101.7  +99.0    +2,245.7  +30.2    pass
+phase       16,097  none                    1,989       +1,872.0  +56.0    +2,162.9  -3.8     hold missed
+==========  ======  ======================  ==========  ========  =======  ========  =======  ===========
+
+The scheduler and the phase stage ran with a hold margin of 20 ps, before it
+was raised to 50 ps, and the other units with 50 ps. The ingress ran on the RAM
+wrappers without read hold registers, and the scheduler, feeder and phase stage
+contain no RAM. The phase stage misses hold at the fast corner by 3.8 ps on
+one endpoint (TNS -3.8 ps), its registered output ``valid_o``, which its 91 ps
+clock tree launches before the 150 ps of the port constraint (see Port timing
+below). It was laid out once.
+
+The quality stage (49,180 cells as synthesized, with a core of 17,971 um2)
+was stopped in detailed routing, whose pin access had not finished after 17
+minutes on the shared machine, to free its cores for smaller units. After
+global routing it had no overflow, and with parasitics estimated from global
+routing its worst setup slack over both corners was +1,323.8 ps and its worst
+hold slack +50.4 ps, at BC. It has no routed result.
+
+The trigger synchronizer and the output arbiter were still in detailed
+routing when these figures were taken, so they have no routed result. Both
+ran on the RAM wrappers without read hold registers. After global routing
+neither had overflow, and with estimated parasitics the worst setup slack over
+both corners was +1,873.5 ps for the synchronizer and +1,217.9 ps for the
+arbiter, and the worst hold slack at BC +48.7 ps and +50.3 ps. An earlier
+layout of the output arbiter at the same size passed, through a wrapper that
+the unit build replaces and with the RAM wrappers that still held their read
+word: 19,460 cells and 16 ``fakeregfile_64x64``, worst setup slack +1,294.7 ps
+at WC, worst hold slack +23.3 ps at BC, every net routed and no DRC
+violation.
+
+The other units were not laid out. Their sizes as synthesized in
+``make synth-layout`` are below, with their submodules and macros counted as
+cells.
+
+==========  ======  ================================================
+Unit        Cells   Macros
+==========  ======  ================================================
+packer      11,805  none
+regs        13,347  none
+coef        19,589  4 ``fakeram7_256x256`` and 4 ``fakeram7_256x32``
+builder     20,325  none
+mac         26,810  none
+energy      31,651  none
+==========  ======  ================================================
 
 Port timing
 ~~~~~~~~~~~
 
 Input and output delays are a fifth of the period for setup, and inputs hold
 for 2% of the period. The neighbours are taken to be clocked through a tree
-like this block's, so every port delay carries a clock insertion delay of
+like the block's, so every port delay carries a clock insertion delay of
 150 ps, which is the routed fast-corner insertion delay of the output arbiter
 (143 ps). The same 150 ps are the ideal clock latency before the clock tree is
-built, so timing before placement is the same as with no latency at all. The
-first layouts used 250 ps, the insertion delay estimated from placement.
+built, so timing before placement is the same as with no latency at all.
 
-Synthesis and the reduced block
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+A small unit laid out alone has a shallower tree, 65 ps at the fast corner
+for the feeder and 91 ps for the phase stage. Its registered outputs then
+change before a neighbour on a 150 ps tree would capture them, and each of
+them needs hold buffers that the unit would not need among its neighbours in
+the block, where it sits at the same tree depth. These are the paths on
+which the feeder and the phase stage missed hold. Hold is repaired with a
+margin of 50 ps, because with 20 ps the first run of the feeder missed hold
+at the fast corner by 1.6 ps on such outputs after detailed routing.
 
-Synthesis of the layout build gives 301,380 cells, 32 of them macros, and
-61,075 um2 of cell area, of which 13,247 um2 are flops. The filter pipeline
-alone is about 123,000 cells (energy 31,203, multiply-accumulate 26,810,
-quality 50,542, phase 9,427) and the four derandomizers held in flops are
-about 54,000. This is ten times the size that routes in an hour on the build
-machine, and the filter pipeline keeps any build of the whole block above
-100,000 cells.
+Whole block at the layout size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The run of the reduced block stopped in clock tree synthesis, so it has no
-routed result and no pass or fail. Its synthesis, floorplan and global
-placement ran with the SDC from before the port delays carried the clock
-insertion delay, which times every path the same way until the clock tree is
-built. The figures after placement are below. They use ideal clocks and
-parasitics estimated from placement.
+``make synth-layout`` synthesizes the whole layout build through the wrapper
+``syn/sch_layout_top.sv``, for the gate-level runs below. It gives 293,370
+cells, 32 of them macros (16 ``fakeregfile_64x64``, 8 ``fakeram_256x64``, 4
+``fakeram7_256x256``, 4 ``fakeram7_256x32``), and 59,732 um2 of area, of which
+12,551 um2 are flops. The filter pipeline is about 123,000 cells (energy
+31,651, multiply-accumulate 26,810, quality 49,064, phase with the reciprocal
+16,057) and the four derandomizers held in flops are about 54,000.
 
-=====================================  ===================================
-Figure                                 After placement
-=====================================  ===================================
-Die                                    450.59 x 450.59 um
-Standard cells                         294,535 (38,180 um2)
-Macros                                 32 (21,940 um2)
-Utilization of the core                29.9%
-WC worst setup slack                   +735.9 ps
-BC worst setup slack                   +1,557.4 ps
-WC and BC worst hold slack             +66.4 ps and +7.8 ps
-=====================================  ===================================
-
-The worst setup path runs from an APB address input to the coefficient command
-register. After clock tree synthesis the worst hold slack was -838.3 ps on
-4,015 endpoints, the worst on input registers of the link ingress, and hold
-repair inserted 23,618 buffers to reach its 20 ps margin with estimated
-parasitics. Detailed placement then could not place 357 of those buffers, and
-the flow stopped. The clock tree of the whole block is much deeper than the
-250 ps that the SDC then allowed for the neighbours' clock tree, and nearly all of
-that difference was repaired with buffers on the input paths.
-
-Output arbiter
-~~~~~~~~~~~~~~
-
-``make pnr PNR_BUILD=output`` lays out the output arbiter with its record and
-raw FIFOs and credit counters alone at the same size, through
-``syn/sch_layout_output.sv``, with the same configuration file and SDC. The
-routed result is below, as read by ``make pnr-check PNR_BUILD=output``, and
-the layout passes.
-
-=====================================  ===================================
-Figure                                 Result
-=====================================  ===================================
-Die                                    140.97 x 140.97 um (19,871 um2)
-Standard cells after routing           19,460 (2,366 um2)
-Macros                                 16 fakeregfile_64x64 (3,745 um2)
-Utilization of the core                31.7%
-Routed nets                            20,756 of 20,756
-Router DRC violations                  0
-Global route overflow                  0
-WC setup WNS and TNS                   0 and 0 (worst slack +1,294.7 ps)
-WC hold WNS and TNS                    0 and 0 (worst slack +90.6 ps)
-BC setup WNS and TNS                   0 and 0 (worst slack +1,922.2 ps)
-BC hold WNS and TNS                    0 and 0 (worst slack +23.3 ps)
-=====================================  ===================================
-
-This is the third run of this build. The first, before the port delays
-carried a clock insertion delay, stopped in clock tree synthesis, because
-every input needed about 250 ps of hold buffering. The second, with 250 ps of
-insertion delay in the port delays, routed with no DRC violation but missed
-hold at the fast corner by 17.0 ps (TNS -1,980.3 ps) on output ports, because
-the routed fast-corner insertion delay is 143 ps against the 236 ps estimated
-from placement. The run above uses 150 ps and the arbiter of the release.
+One layout run of the whole layout build was made, before the RAM change and
+with a port clock latency of 250 ps. It stopped in clock tree synthesis, where
+the tree of the whole block was much deeper than the 250 ps allowed for the
+neighbours, hold repair inserted 23,618 buffers on the input paths to reach
+its margin, and detailed placement could not place 357 of them. After global
+placement its worst setup slack was +735.9 ps at WC.
 
 Gate-level simulation
 ---------------------
 
-``make gl-test`` and ``make gl-reset`` simulate the synthesized netlist of the
-layout build (``1_2_yosys.v`` in the layout work folder) in Icarus Verilog 13
-with the platform's RVT standard cell models and ``empty.v``. Both fail when
+``make gl-test`` and ``make gl-reset`` simulate the netlist of the layout
+build from ``make synth-layout`` (``1_2_yosys.v`` in ``build/synth-layout``)
+in Icarus Verilog 13 with the platform's RVT standard cell models and
+``empty.v``. Both fail when
 the netlist is missing. The platform's macro models are not usable, so
 behavioral models of the macros are in ``dv/gl/``. They drive x on the read
 port after a write, an idle cycle or a read of the word being written, and
@@ -474,7 +512,9 @@ every reset cycle and in the 200 cycles that follow the two-cycle release of
 the reset synchronizer.
 
 Both were run on the netlist of the released RTL, before the read hold
-registers were removed from the RAM wrappers, and have not been run since.
+registers were removed from the RAM wrappers. ``make gl-reset`` was run again
+on the netlist of ``make synth-layout`` without them and passes, with every
+control output known. ``make gl-test`` has not been run on that netlist.
 
 =============  ========================================================  ======
 Target         Result                                                    Time

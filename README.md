@@ -109,10 +109,9 @@ and `doc/coverage.rst`.
 | Scheduler shares, weights 2, 1, 1, 1, four links | within 5% of the weights | 0.400 for weight 2 on one pipeline, 0.254 on two (missed) | `make test` |
 | Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +299.2 ps as synthesized, +1,404.6 ps after buffering high-fanout nets | `make synth` |
 | Cells, flops, macros and area, full size | | 687,137 cells, 59,112 flops, 148 macros, 182,191 um^2 | `make synth` |
-| Layout, reduced block | routed, no DRC, no negative slack at WC and BC | not completed, stopped in clock tree synthesis at 301,380 cells | `make pnr` |
-| Layout, output arbiter alone at the reduced size | same | pass: 20,756 nets routed, 0 DRC, worst setup +1,294.7 ps (WC), worst hold +23.3 ps (BC) | `make pnr PNR_BUILD=output` |
-| Top-level test on the synthesized layout netlist | pass | pass, random traffic at the smallest build, 240 fragments bit-exact, on the netlist before the RAM read hold registers were removed (not rerun) | `make gl-test` |
-| Control outputs after reset from x | known | every control output known in reset and 200 cycles after, on the netlist before the RAM read hold registers were removed (not rerun) | `make gl-reset` |
+| Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 3 of 13 units pass (scheduler, link ingress, feeder), the phase stage misses hold by 3.8 ps at BC, 3 units not finished routing, 6 not laid out | `make pnr` |
+| Top-level test on the synthesized layout netlist | pass | pass, random traffic at the smallest build, 240 fragments bit-exact, on the netlist before the RAM read hold registers were removed (not run since) | `make gl-test` |
+| Control outputs after reset from x | known | every control output known in reset and 200 cycles after, on the netlist of `make synth-layout` | `make gl-reset` |
 | Line and branch coverage of the RTL, cover points | 90%, every point | 100.0% of lines, 99.7% of branches, 34 of 34 cover points | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer and arbiter) | proved | 6 of 6 by unbounded induction | `make formal` |
 | Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
@@ -120,6 +119,14 @@ and `doc/coverage.rst`.
 `bash .ci/run` took 22 minutes on eight cores (105 tests passed, 3 expected
 failures). The filter pipeline has a latency of 29 cycles and 69 multipliers at
 a maximum window of 9.
+
+The block is laid out unit by unit, each unit alone at the layout build (4
+links, 6 channels, maximum window 5, 10-bit samples, one pipeline), because
+the whole layout build synthesizes to 293,370 cells (301,380 with the former
+RAM read hold registers) and a build machine with 24 GB routes about 60,000.
+`make synth-layout` synthesizes the whole layout build, and its netlist is the
+one that `make gl-test` and `make gl-reset` simulate. The results of each unit
+are in `doc/performance.rst`.
 
 ## Known issues
 
