@@ -52,8 +52,8 @@ feature is missing, and no data corruption or hang is known.
        misses hold at the fast corner by 3.8 ps on its registered output
        ``valid_o`` (``make pnr-unit-phase``), in its one run, made with a
        hold margin of 20 ps before the margin was raised to 50 ps. The
-       quality stage was stopped in detailed routing, and the trigger
-       synchronizer and the output arbiter had not finished it. All three had
+       quality stage, the trigger synchronizer and the output arbiter were
+       stopped in detailed routing. All three had
        no overflow and positive setup and hold slack at both corners after
        global routing. The packer, the registers, the coefficient store, the
        event builder and the multiply-accumulate and energy stages were not

@@ -424,8 +424,8 @@ global routing it had no overflow, and with parasitics estimated from global
 routing its worst setup slack over both corners was +1,323.8 ps and its worst
 hold slack +50.4 ps, at BC. It has no routed result.
 
-The trigger synchronizer and the output arbiter were still in detailed
-routing when these figures were taken, so they have no routed result. Both
+The trigger synchronizer and the output arbiter were stopped after about 20
+minutes of detailed routing, so they have no routed result. Both
 ran on the RAM wrappers without read hold registers. After global routing
 neither had overflow, and with estimated parasitics the worst setup slack over
 both corners was +1,873.5 ps for the synchronizer and +1,217.9 ps for the
