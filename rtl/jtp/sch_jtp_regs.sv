@@ -413,16 +413,26 @@ module sch_jtp_regs
   logic [JTP_LINK_W-1:0] write_link;
   logic [EntryW-1:0] write_entry;
   logic [4:0] write_word;
+  logic write_link_active;
   logic refused_now;
   logic write_ok;
   logic clear_counters;
+
+  always_comb begin
+    write_link_active = 1'b0;
+    for (int l = 0; l < Links; l++) begin
+      if (write_link == JTP_LINK_W'(l)) begin
+        write_link_active = active_now[l];
+      end
+    end
+  end
 
   assign write_bank = (target_q == TargetTable) ? addr_q[10] : addr_q[7];
   assign write_link = addr_q[9:6];
   assign write_entry = addr_q[9:2];
   assign write_word = addr_q[6:2];
   assign refused_now = (bank_write_q && !bank_writable[write_bank]) ||
-      (delay_change_q && active_now[write_link]);
+      (delay_change_q && write_link_active);
   assign write_ok = respond_q && write_q && !error_q && !refused_now;
   assign clear_counters = write_ok && (target_q == TargetCtrl) && wdata_q[1];
 
