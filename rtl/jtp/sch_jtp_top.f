@@ -9,6 +9,7 @@ sch_jtp_accept_queue.sv
 sch_jtp_link_ingress.sv
 sch_jtp_tower_prep.sv
 sch_jtp_window.sv
+sch_jtp_merge.sv
 sch_jtp_sorter.sv
 sch_jtp_record.sv
 sch_jtp_readout.sv
