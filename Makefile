@@ -16,6 +16,13 @@ SMALL := LINKS=4 CHANNELS=6 MAX_WINDOW=5 SAMPLE_W=10 PIPES=1
 VERILATOR_LINT := verilator --lint-only -Wall $(WAIVERS) -F $(FILE_LIST)
 SLANG := slang -q -Werror -F $(FILE_LIST)
 
+# jet trigger processor builds as links/top-K, through a wrapper with integer parameters
+JTP_FILE_LIST := rtl/jtp/sch_jtp_top.f
+JTP_BUILDS := 16/6 8/4 16/8
+JTP_VERILATOR_LINT := verilator --lint-only -Wall $(WAIVERS) -F $(JTP_FILE_LIST) syn/sch_jtp_build.sv \
+  --top-module sch_jtp_build
+JTP_SLANG := slang -q -Werror -F $(JTP_FILE_LIST) syn/sch_jtp_build.sv --top sch_jtp_build
+
 .PHONY: ci lint elab test test-coverage accuracy formal coverage rate isolation mutants
 
 # the suite runs once, with coverage, and the coverage step reports from its data
@@ -26,12 +33,21 @@ lint:
 	$(VERILATOR_LINT) $(TB_TOP) --top-module sch_tb_top $(addprefix -G,$(SMALL))
 	$(SLANG) --top sch_top
 	$(SLANG) $(TB_TOP) --top sch_tb_top $(addprefix -G ,$(SMALL))
+	for build in $(JTP_BUILDS); do \
+	  $(JTP_VERILATOR_LINT) -GLINKS=$${build%/*} -GTOP_K=$${build#*/} || exit 1; \
+	  $(JTP_SLANG) -G LINKS=$${build%/*} -G TOP_K=$${build#*/} || exit 1; \
+	done
 
 # read_slang ties undriven nets to x, which hides them from check, so slang looks for them first
 elab:
 	$(SLANG) -Wunassigned-variable -Wundriven-port --top sch_top
 	mkdir -p build
 	TMPDIR=/tmp yosys -q -l build/elab.log syn/elab.ys
+	for build in $(JTP_BUILDS); do \
+	  $(JTP_SLANG) -Wunassigned-variable -Wundriven-port -G LINKS=$${build%/*} -G TOP_K=$${build#*/} \
+	    || exit 1; \
+	done
+	TMPDIR=/tmp yosys -q -l build/jtp_elab.log syn/jtp_elab.ys
 
 COVERAGE_DIR := build/coverage
 

@@ -1,8 +1,8 @@
 module sch_jtp_top
   import sch_jtp_pkg::*;
 #(
-    parameter sch_jtp_cfg_t CFG = JTP_CFG_DEFAULT,
-    localparam int unsigned Links = CFG.links
+    parameter  sch_jtp_cfg_t CFG   = JTP_CFG_DEFAULT,
+    localparam int unsigned  Links = CFG.links
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -212,18 +212,18 @@ module sch_jtp_top
   sch_jtp_record #(
       .CFG(CFG)
   ) u_record (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .result_i     (result),
-      .close_i      (close),
-      .rt_valid_o   (rt_valid_o),
-      .rt_first_o   (rt_first_o),
-      .rt_data_o    (rt_data_o),
-      .written_o    (written),
-      .record_req_i (record_req),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .result_i      (result),
+      .close_i       (close),
+      .rt_valid_o    (rt_valid_o),
+      .rt_first_o    (rt_first_o),
+      .rt_data_o     (rt_data_o),
+      .written_o     (written),
+      .record_req_i  (record_req),
       .record_grant_o(record_grant),
-      .record_data_o(record_data),
-      .events_o     (record_events)
+      .record_data_o (record_data),
+      .events_o      (record_events)
   );
 
   sch_jtp_readout #(
@@ -258,8 +258,35 @@ module sch_jtp_top
   assert property (@(posedge clk_i) disable iff (!rst_n)
                    m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o);
   assert property (@(posedge clk_i) disable iff (!rst_n)
-                   m_axis_tvalid_o && !m_axis_tready_i |=> $stable(m_axis_tdata_o));
+                   m_axis_tvalid_o && !m_axis_tready_i |=> $stable(
+      m_axis_tdata_o
+  ));
   assert property (@(posedge clk_i) disable iff (!rst_n)
-                   m_axis_tvalid_o && !m_axis_tready_i |=> $stable(m_axis_tlast_o));
+                   m_axis_tvalid_o && !m_axis_tready_i |=> $stable(
+      m_axis_tlast_o
+  ));
+
+  // A readout ring read must find the accepted crossing's row, so the crossing open at the grant
+  // is less than the ring's depth past it. The readout takes one entry at a time.
+  logic [JTP_XING_W-1:0] read_crossing;
+  logic [JTP_XING_W-1:0] read_age;
+  logic [Links-1:0] ring_read;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      read_crossing <= '0;
+    end else if (head_pop) begin
+      read_crossing <= head.crossing;
+    end
+  end
+
+  assign read_age = crossing - read_crossing;
+
+  for (genvar l = 0; l < Links; l++) begin : g_read_check
+    assign ring_read[l] = ring_req[l].valid && ring_grant[l];
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   ring_read != '0 |-> 32'(read_age) < JTP_RING_DEPTH);
 
 endmodule
