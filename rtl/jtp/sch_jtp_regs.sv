@@ -49,6 +49,8 @@ module sch_jtp_regs
   localparam int unsigned DataW = JTP_APB_DW;
   localparam int unsigned Entries = JTP_ROWS * Links;
   localparam int unsigned EntryW = 8;
+  localparam int unsigned EntryIdxW = $clog2(Entries);
+  localparam int unsigned LinkIdxW = $clog2(Links);
   localparam int unsigned Counters = 11;
   localparam int unsigned LinkCounters = 3;
   localparam logic [JTP_MAX_LINKS-1:0] LinkMap = JTP_MAX_LINKS'((33'd1 << Links) - 33'd1);
@@ -195,33 +197,17 @@ module sch_jtp_regs
   link_state_t sel_state;
   logic [LinkCounters-1:0][DataW-1:0] sel_counters;
 
-  always_comb begin
-    sel_ctrl = link_ctrl_q[0];
-    sel_state = link_state_i[0];
-    sel_counters = link_counters_q[0];
-    for (int l = 1; l < Links; l++) begin
-      if (link_index == JTP_LINK_W'(l)) begin
-        sel_ctrl = link_ctrl_q[l];
-        sel_state = link_state_i[l];
-        sel_counters = link_counters_q[l];
-      end
-    end
-  end
+  assign sel_ctrl = link_ctrl_q[link_index[LinkIdxW-1:0]];
+  assign sel_state = link_state_i[link_index[LinkIdxW-1:0]];
+  assign sel_counters = link_counters_q[link_index[LinkIdxW-1:0]];
 
   // addressed bank setting and tower table entry
   bank_t sel_bank;
   tower_ctrl_t sel_entry;
 
-  assign sel_bank = banks_q[bank_index];
+  assign sel_bank  = banks_q[bank_index];
 
-  always_comb begin
-    sel_entry = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (entry == EntryW'(i)) begin
-        sel_entry = table_q[table_index][i];
-      end
-    end
-  end
+  assign sel_entry = table_q[table_index][entry[EntryIdxW-1:0]];
 
   // read data and write rules
   logic [DataW-1:0] read_data;
@@ -418,14 +404,7 @@ module sch_jtp_regs
   logic write_ok;
   logic clear_counters;
 
-  always_comb begin
-    write_link_active = 1'b0;
-    for (int l = 0; l < Links; l++) begin
-      if (write_link == JTP_LINK_W'(l)) begin
-        write_link_active = active_now[l];
-      end
-    end
-  end
+  assign write_link_active = active_now[write_link[LinkIdxW-1:0]];
 
   assign write_bank = (target_q == TargetTable) ? addr_q[10] : addr_q[7];
   assign write_link = addr_q[9:6];
