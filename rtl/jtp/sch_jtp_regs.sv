@@ -573,21 +573,21 @@ module sch_jtp_regs
 
   assign banks_o = banks_q;
 
-  // sticky bits, an event wins over a clear in the same cycle
+  // The unit events are registered here, because the readout's come straight from its take
+  // decision. The link events leave the ingress from flops and count without this stage.
   events_t events_q;
-  link_events_t [Links-1:0] link_events_q;
-  sticky_t sticky_set;
-  sticky_t sticky_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_q <= '0;
-      link_events_q <= '0;
     end else begin
       events_q <= events_i;
-      link_events_q <= link_events_i;
     end
   end
+
+  // sticky bits, an event wins over a clear in the same cycle
+  sticky_t sticky_set;
+  sticky_t sticky_clear;
 
   assign sticky_set = '{
           evid_jump: events_q.evid_mismatch,
@@ -638,7 +638,7 @@ module sch_jtp_regs
     logic [LinkCounters-1:0] link_up;
 
     assign link_up = {
-      link_events_q[l].quarantine, link_events_q[l].errored, link_events_q[l].frame
+      link_events_i[l].quarantine, link_events_i[l].errored, link_events_i[l].frame
     };
 
     for (genvar c = 0; c < LinkCounters; c++) begin : g_count
