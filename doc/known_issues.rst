@@ -64,3 +64,19 @@ feature is missing, and no data corruption or hang is known.
    * - Coefficient load latency
      - The specification gives no bound on the PREADY wait of a coefficient
        load. The test of a load uses a watchdog of 200 cycles.
+   * - Jet trigger processor: readout ring reads under irregular strobes
+     - The expiry age of 504 crossings leaves eight crossings for the ring
+       reads of a fragment, which end within 64 cycles of its take (header,
+       record read, four record words and one tower row a link, each ring
+       read waiting at most two cycles). Strobes that come fewer than eight
+       cycles apart, which the timing unit counts as timing errors, close
+       eight crossings in fewer cycles, so an entry taken just before its
+       expiry could read a tower row that a newer crossing has overwritten.
+       The top-level assertion on readout ring reads fires in that case. No
+       test takes an entry at the edge of expiry under irregular strobes.
+   * - Jet trigger processor: tower tables in flops
+     - The specification keeps both banks' tower tables in flops, reset to
+       zero: 4,224 bits at 16 links, one register array by name in the
+       synthesized netlist. The timing script of ``make synth`` refuses flop
+       arrays over 4,096 bits, so a synthesis of the jet trigger processor
+       must exempt this array with that reason.
