@@ -60,6 +60,7 @@ module sch_jtp_timing
   } pending_close_t;
 
   // port stage
+  logic strobe_seen_q;
   logic strobe_taken;
   logic strobe_q;
   logic [JTP_BCID_W-1:0] strobe_bcid_q;
@@ -153,18 +154,20 @@ module sch_jtp_timing
 
   // port stage
 
-  // A strobe in the cycle after a taken strobe is dropped here and only counted.
-  assign strobe_taken = strobe_i && !strobe_q;
+  // A strobe in the cycle after any strobe, taken or not, is dropped here and only counted.
+  assign strobe_taken = strobe_i && !strobe_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      strobe_q  <= 1'b0;
+      strobe_seen_q <= 1'b0;
+      strobe_q <= 1'b0;
       ignored_q <= 1'b0;
-      accept_q  <= 1'b0;
+      accept_q <= 1'b0;
     end else begin
-      strobe_q  <= strobe_taken;
-      ignored_q <= strobe_i && strobe_q;
-      accept_q  <= accept_i;
+      strobe_seen_q <= strobe_i;
+      strobe_q <= strobe_taken;
+      ignored_q <= strobe_i && strobe_seen_q;
+      accept_q <= accept_i;
     end
   end
 

@@ -645,6 +645,15 @@ async def ingress_rows_and_health(dut):
     assert not health.quarantined
     await bench.interval(change={"error_limit": 12, "error_weight": 4, "rejoin_count": 5})
 
+    # a rejoin on a run that starts at its own strobe, with d = A - 1, needs no joining
+    await bench.interval(change={"force_quarantine": 1})
+    await bench.interval(change={"delay": align - 1}, change_at=3, delay_write=True)
+    await bench.intervals(2, ("good",))
+    await bench.interval("error", change={"force_quarantine": 0, "rejoin_count": 1})
+    await bench.intervals(2, ("good",))
+    assert not health.quarantined and not health.joining
+    await bench.interval(change={"rejoin_count": 5})
+
     # irregular strobes, two to fifteen cycles apart, with errors and BCID jumps
     for _ in range(80):
         await bench.interval(
@@ -742,7 +751,7 @@ class TimingBench:
         self.bcid = 0
         self.announced = 0
         self.last_strobe = None
-        self.strobe_taken_prev = False
+        self.strobe_prev = False
         self.strobes = 0
         self.last_started = False
         self.last_close = None
@@ -768,7 +777,6 @@ class TimingBench:
         # generator's view of the port
         self.gen_bcid = self.rng.randrange(self.ctrl["orbit"])
         self.gen_evid = self.rng.getrandbits(24)
-        self.gen_taken_prev = False
 
         self.counts = {name: CountCheck(name) for name in TIMING_EVENTS}
         self.stats = dict.fromkeys(
@@ -799,11 +807,11 @@ class TimingBench:
         orbit = ctrl["orbit"]
         align = ctrl["align"]
 
-        taken = port["strobe"] and not self.strobe_taken_prev
+        taken = port["strobe"] and not self.strobe_prev
         if port["strobe"] and not taken:
             self.counts["timing_error"].expect(cycle)
             self.stats["ignored"] += 1
-        self.strobe_taken_prev = taken
+        self.strobe_prev = port["strobe"]
         if taken:
             self.strobe_cycles.add(cycle + 1)
             if self.busy_seen.get(cycle):
@@ -1046,14 +1054,17 @@ class TimingBench:
             gap = rng.choice(gaps)
             strobe = self.next_strobe(rng.randrange(1, 4) if rng.random() < bcid_jumps else 0)
             accept_at = rng.randrange(gap) if rng.random() < accept_rate else None
-            second = rng.random() < doubles and gap > 1
+            # a burst of strobes in consecutive cycles, of which only the first is taken
+            burst = 1
+            if rng.random() < doubles and gap > 2:
+                burst = rng.randrange(2, min(gap - 1, 3) + 1)
             for offset in range(gap):
                 accept = None
                 if offset == accept_at:
                     distance = rng.randrange(distances[0], distances[1] + 1)
                     accept = self.make_accept(distance, rng.random() < jumps)
                 await self.step(
-                    strobe=strobe if offset == 0 or (second and offset == 1) else None,
+                    strobe=strobe if offset < burst else None,
                     accept=accept,
                     pop_rate=pop_rate,
                 )
@@ -1104,14 +1115,25 @@ async def timing_run(dut, seed, enable_first):
     assert bench.ctrl["swap_armed"] == 0
 
     # accepts at the edge of the ring's reach, in every cycle of a crossing, so that some meet a
-    # strobe while they are on their way into the queue
+    # strobe while they are on their way into the queue, each taken as soon as it shows
+    await bench.crossings(4, pop_rate=1.0)
     for distance in (EXPIRE_AGE - 2, EXPIRE_AGE - 1, EXPIRE_AGE):
         for offset in range(PERIOD):
             strobe = bench.next_strobe()
             for cycle in range(PERIOD):
                 accept = bench.make_accept(distance) if cycle == offset else None
                 await bench.step(strobe=strobe if cycle == 0 else None, accept=accept,
-                                 pop_rate=0.5)
+                                 pop_rate=1.0)
+
+    # an accept in the cycle of the first strobe that starts processing, at distances around A
+    for distance in (align - 1, align, align + 1):
+        bench.ctrl["enable"] = 0
+        await bench.idle(3)
+        bench.ctrl["enable"] = 1
+        strobe = bench.next_strobe()
+        await bench.step(strobe=strobe, accept=bench.make_accept(distance), pop_rate=1.0)
+        await bench.idle(PERIOD - 1, pop_rate=1.0)
+        await bench.crossings(4, pop_rate=1.0)
 
     # a full queue drops accepts and flags the next queued one
     await bench.crossings(30, pop_rate=1.0)
