@@ -42,6 +42,8 @@ module sch_jtp_accept_queue
   logic [PtrW-1:0] rd_ptr;
   logic [PtrW-1:0] stored;
   logic [JTP_QCOUNT_W-1:0] level;
+  logic head_waits;
+  logic [JTP_XING_W+JTP_EVID_W+JTP_BCID_W-1:0] head_fields;
 
   // pointers and level
   assign stored = wr_ptr - rd_ptr;
@@ -108,6 +110,8 @@ module sch_jtp_accept_queue
   end
 
   assign head_valid_o = stored != '0;
+  assign head_waits = head_valid_o && !pop_i;
+  assign head_fields = {head_o.crossing, head_o.evid, head_o.bcid};
   assign level_o = level;
   assign full_o = level == Capacity;
 
@@ -119,9 +123,8 @@ module sch_jtp_accept_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
 
   // the head stays put until popped, so nothing is overwritten, reordered or taken twice
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   head_valid_o && !pop_i |=> head_valid_o && $stable(head_o.crossing) &&
-                                              $stable(head_o.evid) && $stable(head_o.bcid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_waits |=> head_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_waits |=> $stable(head_fields));
 
   // expiry is sticky
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -37,7 +37,7 @@ module sch_jtp_link_ingress
     output row_t ring_row_o,
 
     // health
-    output link_state_t state_o,
+    output link_state_t  state_o,
     output link_events_t events_o
 );
 
@@ -65,6 +65,7 @@ module sch_jtp_link_ingress
   logic [JTP_BCID_BYTE_W-1:0] held_bcid;
 
   // closing row
+  logic [JTP_DELAY_W-1:0] delay;
   logic close;
   logic [JTP_XING_W-1:0] row_crossing;
   logic bcid_borrow;
@@ -82,6 +83,7 @@ module sch_jtp_link_ingress
   logic proc_hit;
   logic proc_hit_q;
   logic write_now;
+  logic ring_refused;
   logic ram_en;
   logic [JTP_RING_AW-1:0] ram_addr;
   row_t ram_rdata;
@@ -140,9 +142,9 @@ module sch_jtp_link_ingress
   end
 
   always_ff @(posedge clk_i) begin
-    frame_error_q <= frame_error_i;
+    frame_error_q  <= frame_error_i;
     frame_towers_q <= frame_data_i[JTP_TOWERS_W-1:0];
-    frame_bcid_q <= frame_data_i[JTP_AXI_W-1-:JTP_BCID_BYTE_W];
+    frame_bcid_q   <= frame_data_i[JTP_AXI_W-1-:JTP_BCID_BYTE_W];
   end
 
   // open interval
@@ -173,12 +175,13 @@ module sch_jtp_link_ingress
   end
 
   // closing row
+  assign delay = ctrl_i.delay;
   assign close = strobe_i && interval_open;
-  assign row_crossing = crossing_i - JTP_XING_W'(ctrl_i.delay);
+  assign row_crossing = crossing_i - JTP_XING_W'(delay);
 
   // low byte of (B - d) mod orbit
-  assign bcid_borrow = crossing_bcid_i < JTP_BCID_W'(ctrl_i.delay);
-  assign expected_bcid = crossing_bcid_i[JTP_BCID_BYTE_W-1:0] - JTP_BCID_BYTE_W'(ctrl_i.delay) +
+  assign bcid_borrow = crossing_bcid_i < JTP_BCID_W'(delay);
+  assign expected_bcid = crossing_bcid_i[JTP_BCID_BYTE_W-1:0] - JTP_BCID_BYTE_W'(delay) +
                          (bcid_borrow ? orbit_i[JTP_BCID_BYTE_W-1:0] : '0);
 
   always_comb begin
@@ -201,6 +204,7 @@ module sch_jtp_link_ingress
   assign proc_hit = proc_read && pending && pending_slot == proc_slot;
   assign write_now = pending && !proc_read;
   assign ring_grant_o = ring_req_i.valid && !proc_read && !write_now;
+  assign ring_refused = ring_req_i.valid && !ring_grant_o;
 
   assign ram_en = proc_read || pending || ring_req_i.valid;
 
@@ -300,7 +304,7 @@ module sch_jtp_link_ingress
   assign align_back = JTP_XING_W'(1) - JTP_XING_W'(align_i);
   assign join_gap = crossing_i - first_crossing + align_back;
   assign join_gap_run = crossing_i - run_start + align_back;
-  assign join_gap_fresh = align_back + JTP_XING_W'(ctrl_i.delay);
+  assign join_gap_fresh = align_back + JTP_XING_W'(delay);
   assign join_done = !join_gap[JTP_XING_W-1];
   assign rejoin_done = run_fresh ? !join_gap_fresh[JTP_XING_W-1] : !join_gap_run[JTP_XING_W-1];
 
@@ -352,8 +356,7 @@ module sch_jtp_link_ingress
         // an enable counts a strobe in its own cycle, which never ends joining at once as A > d
         if (enable_rise) begin
           joining <= 1'b1;
-          first_crossing <= crossing_i + JTP_XING_W'(strobe_i) + 1'b1 -
-                            JTP_XING_W'(ctrl_i.delay);
+          first_crossing <= crossing_i + JTP_XING_W'(strobe_i) + 1'b1 - JTP_XING_W'(delay);
         end else if (rejoin) begin
           joining <= !rejoin_done;
           first_crossing <= run_start_next;
@@ -415,13 +418,16 @@ module sch_jtp_link_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) close |=> pending);
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_now |-> !proc_read);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending && proc_read |=> write_now);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close |=> write_now || proc_read);
+
+  // the processing read goes to the macro in its own cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   proc_read |-> ram_en && !write_now && ram_addr == proc_slot);
 
   // a readout grant only in a cycle without a processing read or a row write
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ring_grant_o |-> ring_req_i.valid && !proc_read && !write_now && !pending);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ring_req_i.valid && !ring_grant_o |=> ring_req_i.valid &&
-                                                         $stable(ring_req_i.slot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_refused |=> $stable(ring_req_i));
 
   // the bypass holds its row for the cycle after the read, and a close never names the slot read
   assert property (@(posedge clk_i) disable iff (!rst_ni) proc_hit |-> !close);
@@ -429,7 +435,6 @@ module sch_jtp_link_ingress
                    proc_read && close |-> row_crossing[JTP_RING_AW-1:0] != proc_slot);
 
   // the delay moves only with its write pulse
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $changed(ctrl_i.delay) |-> $past(delay_write_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(delay) |-> $past(delay_write_i));
 
 endmodule

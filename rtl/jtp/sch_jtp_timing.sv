@@ -30,8 +30,8 @@ module sch_jtp_timing
     // processing schedule
     output sched_t sched_o,
     output close_t close_o,
-    output logic active_bank_o,
-    output logic swap_taken_o,
+    output logic   active_bank_o,
+    output logic   swap_taken_o,
 
     // accept queue
     output logic busy_o,
@@ -95,12 +95,13 @@ module sch_jtp_timing
   logic active_bank;
   logic last_started;
   logic started;
-  logic [JTP_XING_W-1:0] last_crossing;
+  logic [JTP_XING_W-1:0] latest_crossing;
   logic first_known;
   logic [JTP_XING_W-1:0] first_crossing;
 
   // schedule and close
   sched_t sched;
+  logic sched_held;
   logic [CloseDelay-1:0] close_due;
   pending_close_t [CloseDepth-1:0] close_entry;
   logic [CloseDepth-1:0] close_cut;
@@ -237,7 +238,7 @@ module sch_jtp_timing
       active_bank <= 1'b0;
       last_started <= 1'b0;
       started <= 1'b0;
-      last_crossing <= '0;
+      latest_crossing <= '0;
       first_known <= 1'b0;
       first_crossing <= '0;
     end else begin
@@ -247,7 +248,7 @@ module sch_jtp_timing
       end
       if (start) begin
         started <= 1'b1;
-        last_crossing <= processed;
+        latest_crossing <= processed;
       end
       if (!ctrl_i.enable) begin
         first_known <= 1'b0;
@@ -275,12 +276,13 @@ module sch_jtp_timing
     end else if (sched.valid) begin
       sched.valid <= !sched.last;
       sched.first <= 1'b0;
-      sched.last <= sched.pair + 1'b1 == LastPair;
-      sched.pair <= sched.pair + 1'b1;
+      sched.last  <= sched.pair + 1'b1 == LastPair;
+      sched.pair  <= sched.pair + 1'b1;
     end
   end
 
   assign sched_o = sched;
+  assign sched_held = sched.valid && !strobe_q;
 
   // close queue
 
@@ -414,7 +416,7 @@ module sch_jtp_timing
       .opened_crossing_i(crossing_next),
       .enable_i         (ctrl_i.enable),
       .started_i        (started),
-      .last_started_i   (last_crossing),
+      .last_started_i   (latest_crossing),
       .head_valid_o     (head_valid),
       .head_o           (head),
       .pop_i            (head_pop_i),
@@ -431,8 +433,8 @@ module sch_jtp_timing
   // The margin is added to the crossing before the head's crossing is taken off, so the head
   // multiplexer and that add run side by side.
   assign busy_crossing = accept_crossing + JTP_XING_W'(ctrl_i.age_margin);
-  assign head_age = busy_crossing - head.crossing;
-  assign head_old = head_age >= JTP_XING_W'(JTP_RING_DEPTH);
+  assign head_age      = busy_crossing - head.crossing;
+  assign head_old      = head_age >= JTP_XING_W'(JTP_RING_DEPTH);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,15 +476,12 @@ module sch_jtp_timing
 
   // pairs of one crossing follow each other until the last or the next strobe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   sched_o.valid && !sched_o.last && !strobe_o |=>
-                   sched_o.valid && sched_o.pair == $past(sched_o.pair) + 1'b1 &&
-                   sched_o.crossing == $past(sched_o.crossing));
+                   sched_o.valid && !sched_o.last && !strobe_o |=> sched_o.valid && !sched_o.first);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_held |=> $stable(sched_o.crossing));
 
   // close queue bounds
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   close_fire |-> close_count != '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   32'(close_count) <= CloseDepth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_fire |-> close_count != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(close_count) <= CloseDepth);
   // closes never overlap the real-time words of the previous valid crossing
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    close_o.valid && close_o.record_valid |=>

@@ -909,11 +909,12 @@ class TimingBench:
     def busy_condition(self, ctrl):
         if not ctrl["enable"]:
             return 1
-        held = len(self.queued) - len(self.pops)
+        # the entry that the readout takes in this cycle still counts
+        held = len(self.queued) - bisect.bisect_left(self.pops, self.cycle)
         if held >= ctrl["queue_busy_level"]:
             return 1
-        if self.queue and self.queue[0].appear <= self.cycle:
-            head = self.queue[0]
+        head = self.head_seen
+        if head is not None:
             expired = head.expired_at(self.cycle)
             age = (self.crossing - head.fields["crossing"]) % XING_MOD
             old = age + ctrl["age_margin"] >= RING_DEPTH
@@ -948,6 +949,7 @@ class TimingBench:
 
         # head outputs come from registers only
         has_head = self.check_head()
+        self.head_seen = self.queue[0] if has_head else None
         pop = has_head and rng.random() < pop_rate
         if pop:
             popped = self.queue.popleft()
@@ -1019,7 +1021,11 @@ class TimingBench:
         window = [self.snapshots.get(c, -1) for c in range(cycle - 5, cycle)]
         if window[0] is not None and all(value == window[0] for value in window):
             if window[0] != -1:
-                assert busy == window[0], f"cycle {cycle}: busy {busy} != {window[0]}"
+                head = self.queue[0].fields if self.queue else None
+                assert busy == window[0], (
+                    f"cycle {cycle}: busy {busy} != {window[0]}, head {head}, "
+                    f"level {read(dut.queue_count_o)}, control {self.ctrl}"
+                )
                 self.stats["busy_checks"] += 1
         assert read(dut.queue_count_o) <= QUEUE_DEPTH
 
@@ -1114,17 +1120,6 @@ async def timing_run(dut, seed, enable_first):
     await bench.crossings(10, accept_rate=0.3)
     assert bench.ctrl["swap_armed"] == 0
 
-    # accepts at the edge of the ring's reach, in every cycle of a crossing, so that some meet a
-    # strobe while they are on their way into the queue, each taken as soon as it shows
-    await bench.crossings(4, pop_rate=1.0)
-    for distance in (EXPIRE_AGE - 2, EXPIRE_AGE - 1, EXPIRE_AGE):
-        for offset in range(PERIOD):
-            strobe = bench.next_strobe()
-            for cycle in range(PERIOD):
-                accept = bench.make_accept(distance) if cycle == offset else None
-                await bench.step(strobe=strobe if cycle == 0 else None, accept=accept,
-                                 pop_rate=1.0)
-
     # an accept in the cycle of the first strobe that starts processing, at distances around A
     for distance in (align - 1, align, align + 1):
         bench.ctrl["enable"] = 0
@@ -1147,6 +1142,17 @@ async def timing_run(dut, seed, enable_first):
     await bench.crossings(1, accept_rate=1.0, distances=(0, 0))
     await bench.crossings(EXPIRE_AGE + 6, pop_rate=0.0)
     await bench.crossings(4, pop_rate=1.0)
+
+    # accepts at the edge of the ring's reach, once that is past the first processed crossing, in
+    # every cycle of a crossing, so that some meet a strobe on their way into the queue
+    await bench.crossings(4, pop_rate=1.0)
+    for distance in (EXPIRE_AGE - 2, EXPIRE_AGE - 1, EXPIRE_AGE):
+        for offset in range(PERIOD):
+            strobe = bench.next_strobe()
+            for cycle in range(PERIOD):
+                accept = bench.make_accept(distance) if cycle == offset else None
+                await bench.step(strobe=strobe if cycle == 0 else None, accept=accept,
+                                 pop_rate=1.0)
 
     # clearing the enable expires entries whose processing has not started
     await bench.crossings(6, accept_rate=1.0, distances=(0, 6), pop_rate=0.0)
