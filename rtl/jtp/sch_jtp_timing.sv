@@ -60,7 +60,6 @@ module sch_jtp_timing
   } pending_close_t;
 
   // port stage
-  logic strobe_seen_q;
   logic strobe_taken;
   logic strobe_q;
   logic [JTP_BCID_W-1:0] strobe_bcid_q;
@@ -75,6 +74,7 @@ module sch_jtp_timing
   logic [JTP_XING_W-1:0] crossing_next;
   logic [JTP_BCID_W-1:0] crossing_bcid;
   logic [JTP_EVID_W-1:0] announced_evid;
+  logic announced;
 
   // strobe regularity
   logic strobe_seen;
@@ -155,20 +155,18 @@ module sch_jtp_timing
 
   // port stage
 
-  // A strobe in the cycle after any strobe, taken or not, is dropped here and only counted.
-  assign strobe_taken = strobe_i && !strobe_seen_q;
+  // A strobe in the cycle after a taken strobe is dropped here and only counted.
+  assign strobe_taken = strobe_i && !strobe_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      strobe_seen_q <= 1'b0;
-      strobe_q <= 1'b0;
+      strobe_q  <= 1'b0;
       ignored_q <= 1'b0;
-      accept_q <= 1'b0;
+      accept_q  <= 1'b0;
     end else begin
-      strobe_seen_q <= strobe_i;
-      strobe_q <= strobe_taken;
-      ignored_q <= strobe_i && strobe_seen_q;
-      accept_q <= accept_i;
+      strobe_q  <= strobe_taken;
+      ignored_q <= strobe_i && strobe_q;
+      accept_q  <= accept_i;
     end
   end
 
@@ -188,11 +186,13 @@ module sch_jtp_timing
       crossing_next <= JTP_XING_W'(1);
       crossing_bcid <= '0;
       announced_evid <= '0;
+      announced <= 1'b0;
     end else if (strobe_q) begin
       crossing <= crossing_next;
       crossing_next <= crossing_next + 1'b1;
       crossing_bcid <= strobe_bcid_q;
       announced_evid <= strobe_evid_q;
+      announced <= 1'b1;
     end
   end
 
@@ -346,7 +346,7 @@ module sch_jtp_timing
   assign accept_crossing = strobe_q ? crossing_next : crossing;
   assign accept_bcid_ref = strobe_q ? strobe_bcid_q : crossing_bcid;
   assign accept_evid_ref = strobe_q ? strobe_evid_q : announced_evid;
-  assign evid_jump = accept_evid_q != accept_evid_ref;
+  assign evid_jump = (strobe_q || announced) && accept_evid_q != accept_evid_ref;
 
   assign dist_back = {1'b0, accept_bcid_ref} - {1'b0, accept_bcid_q};
   assign dist_wrapped = dist_back[JTP_BCID_W-1:0] + ctrl_i.orbit;

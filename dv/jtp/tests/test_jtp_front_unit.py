@@ -253,8 +253,6 @@ class LinkHealth:
             and not forced
             and ctrl["auto_rejoin"]
             and self.clean_run >= max(ctrl["rejoin_count"], 1)
-            and not set_stuck
-            and not set_score
         )
         if rejoin:
             self.quarantined = False
@@ -632,25 +630,27 @@ async def ingress_rows_and_health(dut):
     await bench.interval(change={"force_quarantine": 0}, change_at=rng.randrange(PERIOD))
     await bench.wait_for(lambda: not health.quarantined, 20)
 
-    # a limit lowered under the score quarantines again at a clean crossing, which holds off the
-    # rejoin that the same strobe would give
-    await bench.interval(change={"error_limit": 30, "error_weight": 9, "auto_rejoin": 0})
+    # a limit lowered under the score raises the score cause again at a clean crossing, held at
+    # the new limit, and the rejoin of the same strobe still clears it
+    await bench.interval(change={"error_limit": 30, "error_weight": 9, "auto_rejoin": 0,
+                                 "rejoin_count": 2})
     await bench.wait_for(lambda: health.score == 30, 20, kinds=("error",))
-    await bench.interval(change={"error_limit": 6, "rejoin_count": 1, "auto_rejoin": 1},
-                         change_at=4)
+    await bench.interval(change={"error_limit": 20}, change_at=4)
     await bench.interval()
-    assert health.quarantined and health.score == 6
+    assert health.quarantined and health.score == 20
+    await bench.interval(change={"error_limit": 6, "auto_rejoin": 1}, change_at=4)
     await bench.interval()
-    await bench.interval()
-    assert not health.quarantined
+    assert not health.quarantined and health.score == 0
     await bench.interval(change={"error_limit": 12, "error_weight": 4, "rejoin_count": 5})
 
     # a rejoin on a run that starts at its own strobe, with d = A - 1, needs no joining
     await bench.interval(change={"force_quarantine": 1})
     await bench.interval(change={"delay": align - 1}, change_at=3, delay_write=True)
     await bench.intervals(2, ("good",))
-    await bench.interval("error", change={"force_quarantine": 0, "rejoin_count": 1})
-    await bench.intervals(2, ("good",))
+    await bench.interval("error")
+    await bench.interval(change={"force_quarantine": 0, "rejoin_count": 1})
+    assert health.quarantined
+    await bench.interval()
     assert not health.quarantined and not health.joining
     await bench.interval(change={"rejoin_count": 5})
 
@@ -749,9 +749,9 @@ class TimingBench:
         # strobes
         self.crossing = 0
         self.bcid = 0
-        self.announced = 0
+        self.announced = None
         self.last_strobe = None
-        self.strobe_prev = False
+        self.strobe_taken_prev = False
         self.strobes = 0
         self.last_started = False
         self.last_close = None
@@ -807,11 +807,11 @@ class TimingBench:
         orbit = ctrl["orbit"]
         align = ctrl["align"]
 
-        taken = port["strobe"] and not self.strobe_prev
+        taken = port["strobe"] and not self.strobe_taken_prev
         if port["strobe"] and not taken:
             self.counts["timing_error"].expect(cycle)
             self.stats["ignored"] += 1
-        self.strobe_prev = port["strobe"]
+        self.strobe_taken_prev = taken
         if taken:
             self.strobe_cycles.add(cycle + 1)
             if self.busy_seen.get(cycle):
@@ -876,7 +876,7 @@ class TimingBench:
                     distance = self.bcid - accept_bcid + orbit
                 crossing = (self.crossing - distance) % XING_MOD
                 first = self.first if self.first is not None else (self.crossing + 1 - align)
-                jump = int(port["accept_evid"] != self.announced)
+                jump = int(self.announced is not None and port["accept_evid"] != self.announced)
                 entry = Entry(
                     evid=port["accept_evid"],
                     bcid=accept_bcid,
@@ -1060,7 +1060,7 @@ class TimingBench:
             gap = rng.choice(gaps)
             strobe = self.next_strobe(rng.randrange(1, 4) if rng.random() < bcid_jumps else 0)
             accept_at = rng.randrange(gap) if rng.random() < accept_rate else None
-            # a burst of strobes in consecutive cycles, of which only the first is taken
+            # a burst of strobes in consecutive cycles, of which the first and third are taken
             burst = 1
             if rng.random() < doubles and gap > 2:
                 burst = rng.randrange(2, min(gap - 1, 3) + 1)
