@@ -1091,6 +1091,11 @@ async def timing_run(dut, seed, enable_first):
     bench.ctrl["enable"] = int(enable_first)
     await reset(dut, bench.idle_inputs())
 
+    # accepts before the first strobe, with no event ID announced yet
+    for _ in range(3):
+        await bench.step(accept=bench.make_accept(rng.randrange(4), jump=True), pop_rate=1.0)
+        await bench.idle(2, pop_rate=1.0)
+
     # accepts are ignored while the enable is clear; the first A strobes close invalid
     await bench.crossings(6, accept_rate=1.0, distances=(0, 3))
     bench.ctrl["enable"] = 1
