@@ -482,13 +482,16 @@ module sch_jtp_timing
   // close queue bounds
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_fire |-> close_count != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(close_count) <= CloseDepth);
+
   // closes never overlap the real-time words of the previous valid crossing
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    close_o.valid && close_o.record_valid |=>
                    !close_o.valid ##1 !close_o.valid ##1 !close_o.valid);
 
-  // one stage between reservation and push
+  // an entry on its way in holds its reservation
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_valid |-> queue_level != '0);
+
+  // swaps only at a start, and busy while disabled
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap_taken_o |-> start);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |=> busy_o);
 
