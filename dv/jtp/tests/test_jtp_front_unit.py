@@ -21,6 +21,7 @@ ROWS = 12
 TOWER_MAX = 1023
 TOWERS_W = 120
 COUNTER_LAG = 4
+BUSY_LAG = 3
 
 # packed structs of sch_jtp_pkg, most significant field first
 LINK_CTRL = [
@@ -1014,11 +1015,12 @@ class TimingBench:
             self.stats["closes"] += 1
             self.stats["invalid"] += int(not expected["record_valid"])
 
-        # busy: the level of the previous cycles wherever it was steady
+        # busy follows its conditions within three cycles; a snapshot holds the port events of the
+        # cycle before it, and the readout's take of its own cycle is not yet in it
         busy = read(dut.busy_o)
         self.busy_seen[cycle] = busy
         self.snapshots[cycle] = self.busy_condition(self.ctrl)
-        window = [self.snapshots.get(c, -1) for c in range(cycle - 5, cycle)]
+        window = [self.snapshots.get(c, -1) for c in range(cycle - BUSY_LAG + 1, cycle + 1)]
         if window[0] is not None and all(value == window[0] for value in window):
             if window[0] != -1:
                 head = self.queue[0].fields if self.queue else None
