@@ -21,7 +21,7 @@ module sch_jtp_window
   localparam int unsigned V3W = JTP_TOWER_W + 2;
   localparam int unsigned D2W = JTP_TOWER_W + 1;
   localparam int unsigned V5W = JTP_TOWER_W + 3;
-  localparam int unsigned HalfW = JTP_TOWER_W + 2;
+  localparam int unsigned CoreHalfW = JTP_TOWER_W + 2;
   localparam int unsigned ColumnSumW = JTP_TOWER_W + 3;
   localparam int unsigned PairSumW = JTP_TOWER_W + 4;
   localparam int unsigned FactorW = JTP_ISO_FRACTION_W + 1;
@@ -81,12 +81,12 @@ module sch_jtp_window
 
   // stage a: vertical sums of the new pair, into the column history
   tag_t [2:0] tag_q;
-  logic [Cols-1:1][JTP_ROWS-2:1][JTP_TOWER_W-1:0] tower_q;
+  tower_t [Cols-1:1][JTP_ROWS-2:1] tower_q;
   v3_t [Cols-1:0][JTP_ROWS-2:1] v3_q;
   d2_t [Cols-1:0][JTP_ROWS-3:2] d2_q;
   logic [Cols-1:0][JTP_ROWS-2:1] sat3_q;
   logic [Cols-1:0][JTP_ROWS-3:2] sat5_q;
-  d2_t [Cols-1:2][3:0] quad_q;
+  d2_t [Cols-1:2][3:0] core_part_q;
   logic [Cols-1:2] core_sat_q;
 
   tag_t tag_in;
@@ -94,7 +94,7 @@ module sch_jtp_window
   d2_t [1:0][JTP_ROWS-3:2] d2_in;
   logic [1:0][JTP_ROWS-2:1] sat3_in;
   logic [1:0][JTP_ROWS-3:2] sat5_in;
-  d2_t [1:0][3:0] quad_in;
+  d2_t [1:0][3:0] core_part_in;
   logic [1:0] core_sat_in;
 
   always_comb begin
@@ -117,7 +117,7 @@ module sch_jtp_window
         sat5_in[s][r] = |columns_i.saturated[s][r+2-:5];
       end
       for (int k = 0; k < 4; k++) begin
-        quad_in[s][k] = D2W'(columns_i.towers[s][JTP_MARGIN+2*k]) +
+        core_part_in[s][k] = D2W'(columns_i.towers[s][JTP_MARGIN+2*k]) +
             D2W'(columns_i.towers[s][JTP_MARGIN+2*k+1]);
       end
       core_sat_in[s] = |columns_i.saturated[s][JTP_ROWS-JTP_MARGIN-1:JTP_MARGIN];
@@ -142,7 +142,7 @@ module sch_jtp_window
     d2_q <= {d2_in, d2_q[Cols-1:2]};
     sat3_q <= {sat3_in, sat3_q[Cols-1:2]};
     sat5_q <= {sat5_in, sat5_q[Cols-1:2]};
-    quad_q <= {quad_in, quad_q[Cols-1:4]};
+    core_part_q <= {core_part_in, core_part_q[Cols-1:4]};
     core_sat_q <= {core_sat_in, core_sat_q[Cols-1:4]};
   end
 
@@ -155,7 +155,7 @@ module sch_jtp_window
   v5_t [Cols-1:0][JTP_ROWS-3:2] v5_b;
   logic [3:2][JTP_ROWS-3:2] sat5_b;
   logic [3:2][JTP_ROWS-3:2] cluster_b;
-  logic [3:2][1:0][HalfW-1:0] half_b;
+  logic [3:2][1:0][CoreHalfW-1:0] core_half_b;
 
   // Pairs of the window must be consecutive pairs of one crossing, so a crossing cut short
   // never lends its columns to the next one.
@@ -202,8 +202,8 @@ module sch_jtp_window
         end
         cluster_b[c][r] = local_max && tower_q[c][r] >= cluster_seed;
       end
-      half_b[c][0] = HalfW'(quad_q[c][0]) + HalfW'(quad_q[c][1]);
-      half_b[c][1] = HalfW'(quad_q[c][2]) + HalfW'(quad_q[c][3]);
+      core_half_b[c][0] = CoreHalfW'(core_part_q[c][0]) + CoreHalfW'(core_part_q[c][1]);
+      core_half_b[c][1] = CoreHalfW'(core_part_q[c][2]) + CoreHalfW'(core_part_q[c][3]);
     end
   end
 
@@ -213,7 +213,7 @@ module sch_jtp_window
   v5_t [Cols-1:0][JTP_ROWS-3:2] v5_bq;
   logic [3:2][JTP_ROWS-3:2] sat5_bq;
   logic [3:2][JTP_ROWS-3:2] cluster_bq;
-  logic [3:2][1:0][HalfW-1:0] half_bq;
+  logic [3:2][1:0][CoreHalfW-1:0] core_half_bq;
   logic core_sat_bq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -230,15 +230,15 @@ module sch_jtp_window
     v5_bq <= v5_b;
     sat5_bq <= sat5_b;
     cluster_bq <= cluster_b;
-    half_bq <= half_b;
+    core_half_bq <= core_half_b;
     core_sat_bq <= core_sat_q[2] || core_sat_q[3];
   end
 
   // stage c: jet test on E3, cluster of each block, partial 5x5 sums
   s3_t [4:1][JTP_ROWS-2:1] e3_c;
   logic [3:2][JTP_ROWS-3:2] jet_max_c;
-  logic [3:2][JTP_ROWS-3:2][JTP_S5_W-1:0] left_c;
-  logic [3:2][JTP_ROWS-3:2][JTP_S5_W-1:0] right_c;
+  s5_t [3:2][JTP_ROWS-3:2] left_c;
+  s5_t [3:2][JTP_ROWS-3:2] right_c;
   block_cluster_t [JTP_BLOCKS-1:0] cluster_c;
   logic [3:2][ColumnSumW-1:0] column_sum_c;
 
@@ -263,7 +263,7 @@ module sch_jtp_window
         left_c[c][r] = JTP_S5_W'(v5_bq[c-2][r]) + JTP_S5_W'(v5_bq[c-1][r]) + JTP_S5_W'(v5_bq[c][r]);
         right_c[c][r] = JTP_S5_W'(v5_bq[c+1][r]) + JTP_S5_W'(v5_bq[c+2][r]);
       end
-      column_sum_c[c] = ColumnSumW'(half_bq[c][0]) + ColumnSumW'(half_bq[c][1]);
+      column_sum_c[c] = ColumnSumW'(core_half_bq[c][0]) + ColumnSumW'(core_half_bq[c][1]);
     end
   end
 
@@ -291,8 +291,8 @@ module sch_jtp_window
 
   tag_t tag_cq;
   logic [3:2][JTP_ROWS-3:2] jet_max_cq;
-  logic [3:2][JTP_ROWS-3:2][JTP_S5_W-1:0] left_cq;
-  logic [3:2][JTP_ROWS-3:2][JTP_S5_W-1:0] right_cq;
+  s5_t [3:2][JTP_ROWS-3:2] left_cq;
+  s5_t [3:2][JTP_ROWS-3:2] right_cq;
   logic [3:2][JTP_ROWS-3:2] sat5_cq;
   block_cluster_t [JTP_BLOCKS-1:0] cluster_cq;
   logic [3:2][ColumnSumW-1:0] column_sum_cq;
@@ -318,7 +318,7 @@ module sch_jtp_window
 
   // stage d: 5x5 sums, isolation product, core sum of the pair
   logic [FactorW-1:0] iso_factor;
-  logic [3:2][JTP_ROWS-3:2][JTP_S5_W-1:0] s5_d;
+  s5_t [3:2][JTP_ROWS-3:2] s5_d;
   logic [JTP_BLOCKS-1:0][ProductW-1:0] product_d;
 
   // 16 (S5 - S3) <= f S3 + 16 o is taken as 16 S5 <= (16 + f) S3 + 16 o, which needs no
@@ -338,7 +338,7 @@ module sch_jtp_window
 
   tag_t tag_dq;
   logic [3:2][JTP_ROWS-3:2] jet_max_dq;
-  logic [3:2][JTP_ROWS-3:2][JTP_S5_W-1:0] s5_dq;
+  s5_t [3:2][JTP_ROWS-3:2] s5_dq;
   logic [3:2][JTP_ROWS-3:2] sat5_dq;
   block_cluster_t [JTP_BLOCKS-1:0] cluster_dq;
   logic [JTP_BLOCKS-1:0][ProductW-1:0] product_dq;
@@ -364,10 +364,10 @@ module sch_jtp_window
   end
 
   // stage e: jet seed and the jet of each block, isolation bound of each cluster
-  logic [JTP_S5_W-1:0] jet_seed;
+  s5_t jet_seed;
   logic [JTP_BLOCKS-1:0] jet_valid_e;
   sch_jtp_jet_t [JTP_BLOCKS-1:0] jet_e;
-  logic [JTP_BLOCKS-1:0][JTP_S5_W-1:0] cluster_s5_e;
+  s5_t [JTP_BLOCKS-1:0] cluster_s5_e;
   logic [JTP_BLOCKS-1:0][IsoW-1:0] iso_bound_e;
 
   assign jet_seed = (banks_i[tag_dq.bank].jet_seed == '0) ? JTP_S5_W'(1) :
@@ -379,9 +379,9 @@ module sch_jtp_window
       jet_e[b] = '0;
       cluster_s5_e[b] = '0;
       for (int k = 0; k < 4; k++) begin
-        int c;
-        int r;
-        logic [JTP_S5_W-1:0] e5;
+        int  c;
+        int  r;
+        s5_t e5;
         c  = 2 + k / 2;
         r  = JTP_MARGIN + 2 * b + k % 2;
         e5 = sat5_dq[c][r] ? E5Full : s5_dq[c][r];
@@ -404,7 +404,7 @@ module sch_jtp_window
   logic [JTP_BLOCKS-1:0] jet_valid_eq;
   sch_jtp_jet_t [JTP_BLOCKS-1:0] jet_eq;
   block_cluster_t [JTP_BLOCKS-1:0] cluster_eq;
-  logic [JTP_BLOCKS-1:0][JTP_S5_W-1:0] cluster_s5_eq;
+  s5_t [JTP_BLOCKS-1:0] cluster_s5_eq;
   logic [JTP_BLOCKS-1:0][IsoW-1:0] iso_bound_eq;
   logic [PairSumW-1:0] core_sum_eq;
   logic core_sat_eq;

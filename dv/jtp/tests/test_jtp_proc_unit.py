@@ -388,6 +388,7 @@ class Bench:
         self.ring_writes = {}
         self.records = []
         self.rt_records = 0
+        self.rt_expected = 0
         self.read_request = None
         self.read_pending = None
         self.reads_checked = 0
@@ -395,6 +396,7 @@ class Bench:
         self.written_at = {}
         self.unsampled_state_random = False
         self.pending_settings = None
+        self.in_reset = False
 
     async def start(self):
         dut = self.dut
@@ -571,7 +573,7 @@ class Bench:
             if close["record_valid"]:
                 for k, word in enumerate(record_words(record)):
                     self.expected_rt[self.cycle + 1 + k] = (word, k == 0)
-                self.rt_records += 1
+                self.rt_expected += 1
             # the ring is written, and the events are counted, in the next cycle
             write = self.cycle + 1
             self.ring_writes[write] = (close["number"] % RING_DEPTH, record, close["number"])
@@ -590,7 +592,7 @@ class Bench:
             dut.close_bank_i.value = rng.randrange(2)
 
         # a readout read of a slot already written, held until granted
-        if self.read_request is None and self.ring and rng.random() < 0.3:
+        if self.read_request is None and self.ring and not self.in_reset and rng.random() < 0.3:
             self.read_request = rng.choice(sorted(self.ring))
         dut.record_req_valid_i.value = int(self.read_request is not None)
         dut.record_req_slot_i.value = self.read_request if self.read_request is not None else rng.randrange(RING_DEPTH)
@@ -612,6 +614,7 @@ class Bench:
             assert rt_valid == 1, f"cycle {cycle}: real-time word missing"
             assert rt_first == int(first), f"cycle {cycle}: first flag {rt_first}"
             assert rt_data == word, f"cycle {cycle}: real-time word {rt_data:#034x}, expected {word:#034x}"
+            self.rt_records += int(first)
 
         # counter events
         events_word = int(dut.events_o.value)
@@ -658,6 +661,39 @@ class Bench:
         await ReadOnly()
         self.check()
 
+    async def reset(self, cycles):
+        """Reset in the middle of traffic: every crossing in flight is lost, the record ring keeps
+        its contents."""
+        while self.read_request is not None or self.read_pending is not None:
+            await self.step()
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 0
+        self.in_reset = True
+        for crossing in self.records:
+            if "record" not in crossing:
+                crossing["lost"] = True
+        self.rt_expected -= sum(1 for _, first in self.expected_rt.values() if first)
+        self.actions = {}
+        self.expected_rt = {}
+        self.expected_events = {}
+        self.ring_writes = {}
+        self.written_at = {}
+        self.written = None
+        self.last_start = None
+        self.cycle += 1
+        self.drive()
+        await ReadOnly()
+        self.check()
+        for _ in range(cycles):
+            await self.step()
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+        self.in_reset = False
+        self.cycle += 1
+        self.drive()
+        await ReadOnly()
+        self.check()
+
     async def run_until_idle(self):
         while self.actions or self.expected_rt or self.ring_writes or self.expected_events:
             await self.step()
@@ -674,13 +710,14 @@ class Bench:
         while self.read_pending is not None:
             await self.step()
 
-    async def run_crossings(self, crossings, spacing=None):
+    async def run_crossings(self, crossings, spacing=None, wait=True):
         strobe = self.cycle + 3
         for crossing in crossings:
             self.schedule(crossing, strobe)
             gap = 8 if spacing is None else spacing(self.rng)
             strobe += gap
-        await self.run_until_idle()
+        if wait:
+            await self.run_until_idle()
 
 
 BANK_BITS = 10 + 15 + 8 + 14 + 8 * 15 + 8 * 14 + 8
@@ -696,12 +733,14 @@ async def start_bench(dut, seed, mode="random"):
 
 
 def summary(bench):
-    valid = sum(1 for crossing in bench.records if crossing["record_valid"])
+    valid = sum(1 for crossing in bench.records if crossing["record_valid"] and not crossing.get("lost"))
     bench.dut._log.info(
         f"{len(bench.records)} crossings, {valid} valid, {bench.rt_records} real-time records, "
         f"{bench.reads_checked} ring reads checked"
     )
-    assert bench.rt_records == valid
+    assert bench.rt_records == bench.rt_expected
+    if not any(crossing.get("lost") for crossing in bench.records):
+        assert bench.rt_records == valid
     assert bench.reads_checked > 0
 
 
@@ -825,7 +864,7 @@ async def proc_random_traffic(dut):
     # random grids, links, banks and settings, link state changing outside its sampling cycle
     bench = await start_bench(dut, 9, "random")
     bench.unsampled_state_random = True
-    crossings = [bench.new_crossing(grid_random(bench.rng, bench.links)) for _ in range(150)]
+    crossings = [bench.new_crossing(grid_random(bench.rng, bench.links)) for _ in range(500)]
     await bench.run_crossings(crossings)
     await bench.read_back()
     summary(bench)
@@ -836,7 +875,7 @@ async def proc_cut_crossings(dut):
     # strobes early and late: a crossing given fewer than eight cycles is recorded invalid and
     # sends nothing, and never lends its towers or candidates to the next one
     bench = await start_bench(dut, 10, "random")
-    crossings = [bench.new_crossing(grid_random(bench.rng, bench.links)) for _ in range(120)]
+    crossings = [bench.new_crossing(grid_random(bench.rng, bench.links)) for _ in range(300)]
     await bench.run_crossings(crossings, spacing=lambda rng: rng.choice([2, 3, 4, 5, 6, 7, 8, 8, 8, 9, 12]))
     await bench.read_back()
     summary(bench)
@@ -856,19 +895,24 @@ async def proc_invalid_close(dut):
     summary(bench)
 
 
-PROC_TESTS = [
-    "proc_isolated_deposits",
-    "proc_jets_5x5",
-    "proc_equal_neighbours",
-    "proc_flat_fields",
-    "proc_saturated_towers",
-    "proc_every_core_tower_over_threshold",
-    "proc_masked_towers",
-    "proc_environment_deposits",
-    "proc_random_traffic",
-    "proc_cut_crossings",
-    "proc_invalid_close",
-]
+@cocotb.test()
+async def proc_reset_mid_traffic(dut):
+    # resets at every cycle of a crossing's processing, then crossings right after the release
+    bench = await start_bench(dut, 12, "random")
+    links = bench.links
+    for offset in range(0, bench.pairs + 20, 3):
+        crossings = [bench.new_crossing(grid_random(bench.rng, links)) for _ in range(3)]
+        await bench.run_crossings(crossings, wait=False)
+        for _ in range(8 + offset):
+            await bench.step()
+        await bench.reset(bench.rng.randint(1, 3))
+        crossings = [bench.new_crossing(grid_random(bench.rng, links)) for _ in range(2)]
+        await bench.run_crossings(crossings)
+    await bench.read_back()
+    summary(bench)
+    lost = sum(1 for crossing in bench.records if crossing.get("lost"))
+    assert lost > 0, "no crossing was in flight at a reset"
+
 
 BUILDS = [(16, 6), (16, 4), (16, 8), (8, 4), (8, 8)]
 
