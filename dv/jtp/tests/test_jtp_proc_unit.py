@@ -914,7 +914,7 @@ async def proc_reset_mid_traffic(dut):
     assert lost > 0, "no crossing was in flight at a reset"
 
 
-BUILDS = [(16, 6), (16, 4), (16, 8), (8, 4), (8, 8)]
+BUILDS = [(16, 6), (16, 4), (16, 8), (8, 4), (8, 8), (12, 5)]
 
 PROC_SOURCES = [
     ROOT / "rtl" / "jtp" / "sch_jtp_pkg.sv",
