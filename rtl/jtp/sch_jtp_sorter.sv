@@ -20,7 +20,8 @@ module sch_jtp_sorter
   localparam int unsigned JetKeyW = JTP_S5_W + PosW;
   localparam int unsigned ClusterKeyW = JTP_S3_W + PosW;
   localparam int unsigned HitW = $clog2(JTP_BLOCKS + 1);
-  localparam int unsigned CountW = 5;
+  localparam int unsigned MostCandidates = JTP_BLOCKS * (JTP_MAX_LINKS / 2 - JTP_MARGIN);
+  localparam int unsigned CountW = $clog2(MostCandidates + 1);
   localparam logic [JTP_MULT_W-1:0] MultFull = '1;
   localparam logic [JTP_TOTAL_W-1:0] TotalFull = '1;
 
