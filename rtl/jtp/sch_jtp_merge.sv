@@ -152,11 +152,8 @@ module sch_jtp_merge #(
         int   m;
         logic take;
         m = s - i;
-        take = 1'b0;
         if (m == 0) begin
           take = new_above[0][i];
-        end else if (m == DEPTH) begin
-          take = !new_above[DEPTH-1][i];
         end else begin
           take = !new_above[m-1][i] && new_above[m][i];
         end
