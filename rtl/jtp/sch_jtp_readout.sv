@@ -51,7 +51,8 @@ module sch_jtp_readout
 
   // Ring reads of a fragment must end within eight crossings of its take, because an entry taken
   // just before expiry has that much of the ring's reach left.
-  localparam int unsigned ReadBound = (JTP_RING_DEPTH - JTP_EXPIRE_AGE) * 8;
+  localparam int unsigned CrossingCycles = 8;
+  localparam int unsigned ReadBound = (JTP_RING_DEPTH - JTP_EXPIRE_AGE) * CrossingCycles;
   localparam int unsigned ReadAgeW = $clog2(ReadBound + 1);
 
   if (Depth != (1 << AddrW) || Depth < 2 * TowerWords) begin : g_depth_check
