@@ -140,6 +140,21 @@ async def reset(dut, inputs):
     dut.rst_ni.value = 1
 
 
+async def reset_in_traffic(dut, busy_inputs, reset_values, cycles=3):
+    """Reset in mid-traffic with the inputs active. The reset ends at a falling edge, so the next
+    bench step drives the first cycle after it."""
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    for _ in range(cycles):
+        for name, value in busy_inputs.items():
+            getattr(dut, name).value = value
+        await ReadOnly()
+        for name, value in reset_values.items():
+            assert read(getattr(dut, name)) == value, f"{name} during reset"
+        await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+
 class Timeline:
     """Values that take effect from a given cycle on."""
 
@@ -281,9 +296,10 @@ class LinkHealth:
 class IngressBench:
     """One link behind an emulated timing unit with 16 links, checked every cycle."""
 
-    def __init__(self, dut, seed, align, orbit):
+    def __init__(self, dut, seed, align, orbit, at_edge=False):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.at_edge = at_edge
         self.link = int(dut.LINK.value)
         self.pair = self.link // 2
         self.pairs = 8
@@ -382,7 +398,10 @@ class IngressBench:
         dut = self.dut
         rng = self.rng
         cycle = self.cycle
-        await FallingEdge(dut.clk_i)
+        if self.at_edge:
+            self.at_edge = False
+        else:
+            await FallingEdge(dut.clk_i)
 
         strobe = self.strobe_next is not None
         sched = self.sched_at(cycle)
@@ -703,6 +722,33 @@ async def ingress_rows_and_health(dut):
     assert stats["entries"] >= 3 and stats["rejoins"] >= 3
     assert bench.causes_seen == {"forced", "stuck", "score"}
 
+    # reset in mid-traffic with frames and strobes arriving, then a strobe and a frame in the
+    # first cycle after it; the ring keeps its rows, which the new model does not know, and the
+    # control takes its reset value with the registers
+    orbit = bench.orbit
+    bench = IngressBench(dut, seed + 50, align=align, orbit=orbit, at_edge=True)
+    await reset_in_traffic(
+        dut,
+        {
+            "frame_valid_i": 1,
+            "strobe_i": 1,
+            "ring_req_i": 0,
+            "delay_write_i": 0,
+            "ctrl_i": pack(LINK_CTRL, bench.ctrl),
+        },
+        {"state_o": 0, "events_o": 0},
+    )
+    health = bench.health
+    bench.plan_frames = lambda kind, gap, bcid, plan=bench.plan_frames: {
+        0: (rng.getrandbits(TOWERS_W), 0, 0),
+        **{offset: frame for offset, frame in plan(kind, gap, bcid).items() if offset},
+    }
+    await bench.intervals(3, NOISY)
+    await bench.interval(change={"enable": 1, "delay": rng.randrange(align)}, delay_write=True)
+    await bench.wait_for(lambda: not health.joining, 20)
+    await bench.intervals(30, NOISY)
+    assert bench.stats["rows"] > 10 and bench.stats["states"] > 200
+
 
 # timing unit and accept queue
 
@@ -729,9 +775,10 @@ class Entry:
 class TimingBench:
     """The timing unit against a model of strobes, the schedule, closes and the accept queue."""
 
-    def __init__(self, dut, seed):
+    def __init__(self, dut, seed, at_edge=False):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.at_edge = at_edge
         self.links = int(dut.LINKS.value)
         self.pairs = self.links // 2
         self.ctrl = {
@@ -946,7 +993,10 @@ class TimingBench:
         dut = self.dut
         rng = self.rng
         cycle = self.cycle
-        await FallingEdge(dut.clk_i)
+        if self.at_edge:
+            self.at_edge = False
+        else:
+            await FallingEdge(dut.clk_i)
 
         # head outputs come from registers only
         has_head = self.check_head()
@@ -1186,6 +1236,37 @@ async def timing_run(dut, seed, enable_first):
     assert stats["closes"] > 300 and stats["invalid"] > 10 and stats["cut"] > 10
     assert stats["expired"] > 5 and stats["lost"] > 0 and stats["swaps"] == 1
     assert stats["ignored"] > 0 and stats["irregular"] > 10 and stats["busy_checks"] > 1000
+
+    # reset in mid-traffic with strobes and accepts arriving and entries queued, then a strobe
+    # and an accept in the first cycle after it
+    await bench.crossings(4, accept_rate=1.0, distances=(0, 3), pop_rate=0.0)
+    control = dict(bench.ctrl)
+    await reset_in_traffic(
+        dut,
+        {"strobe_i": 1, "accept_i": 1, "head_pop_i": 0},
+        {
+            "busy_o": 1,
+            "strobe_o": 0,
+            "crossing_o": 0,
+            "sched_o": 0,
+            "close_o": 0,
+            "head_valid_o": 0,
+            "queue_count_o": 0,
+            "swap_taken_o": 0,
+            "active_bank_o": 0,
+            "events_o": 0,
+        },
+    )
+    bench = TimingBench(dut, seed + 7, at_edge=True)
+    bench.ctrl = dict(control, swap_armed=0)
+    bench.gen_bcid %= bench.ctrl["orbit"]
+    strobe = bench.next_strobe()
+    await bench.step(strobe=strobe, accept=bench.make_accept(0), pop_rate=1.0)
+    await bench.idle(PERIOD - 1, pop_rate=1.0)
+    await bench.crossings(40, accept_rate=0.5, distances=(0, 20), pop_rate=0.5)
+    await bench.crossings(20, pop_rate=1.0)
+    bench.final()
+    assert bench.stats["entries"] > 10 and bench.stats["invalid"] >= bench.ctrl["align"]
 
 
 @cocotb.test()
