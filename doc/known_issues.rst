@@ -38,6 +38,16 @@ feature is missing, and no data corruption or hang is known.
      - One backlogged link streams into its pipeline with no idle cycle only
        when W + 5 <= C, because of the re-grant latency above. That holds at
        the defaults (W = 7, C = 12).
+   * - Jet trigger processor: joining after a long clean run
+     - The joining bit clears when K - A - S, taken as a signed 16-bit
+       number, is zero or more, and at a rejoin S is the first crossing of the
+       clean run. A clean run of more than 32,767 crossings before the rejoin,
+       as after a long forced quarantine or an auto-rejoin set late, makes the
+       difference negative, so the link stays joining and unused until it
+       reaches zero, up to 32,768 crossings (about 0.8 ms). The link ingress
+       follows the specification here, and no test makes so long a run.
+       Clearing the joining bit at a rejoin after a run of 1,024 crossings or
+       more would remove the gap and needs a change of the specification.
    * - Scheduler progress proof
      - The SymbiYosys harness of the rewritten scheduler proves its safety
        properties (one grant a cycle, a ready feeder, a complete event with
