@@ -70,6 +70,8 @@ BANK = Layout(
     ("cluster_threshold", 8 * 14),
     ("cluster_iso_only", 8),
 )
+BANK_BITS = 10 + 15 + 8 + 14 + 8 * 15 + 8 * 14 + 8
+TABLE_BITS = MAX_LINKS * ROWS * 11
 
 
 # settings
@@ -720,10 +722,6 @@ class Bench:
             await self.run_until_idle()
 
 
-BANK_BITS = 10 + 15 + 8 + 14 + 8 * 15 + 8 * 14 + 8
-TABLE_BITS = MAX_LINKS * ROWS * 11
-
-
 async def start_bench(dut, seed, mode="random"):
     links = int(dut.LINKS.value)
     settings = Settings(random.Random(seed * 7 + 1), links, mode)
@@ -790,7 +788,9 @@ async def proc_flat_fields(dut):
     # random settings
     bench = await start_bench(dut, 4, "plain")
     links = bench.links
-    crossings = [bench.new_crossing(grid_flat(bench.rng, links), used=[1] * links, status=[0] * links) for _ in range(12)]
+    crossings = [
+        bench.new_crossing(grid_flat(bench.rng, links), used=[1] * links, status=[0] * links) for _ in range(12)
+    ]
     await bench.run_crossings(crossings)
     await bench.load(Settings(bench.rng, links))
     crossings = [bench.new_crossing(grid_flat(bench.rng, links)) for _ in range(12)]
