@@ -309,6 +309,40 @@ async def fragments_full_rate(dut):
     assert bench.fragments == 12 and not bench.expected
 
 
+@cocotb.test()
+async def reset_mid_fragment(dut):
+    # a reset while fragments are built and sent: nothing leaves during it, and later
+    # fragments are whole and in order
+    await start(dut)
+    bench = Bench(dut, grant_rate=0.7, ready_rate=0.5)
+    bench.written = 200
+    for index in range(6):
+        bench.queue.append(entry(190 + index, 1))
+    await bench.run(60)
+    assert bench.expected, "no fragment in flight at the reset"
+
+    # the accept queue shares the reset, so its head is empty from the reset on
+    await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    dut.head_valid_i.value = 0
+    dut.record_grant_i.value = 0
+    dut.ring_grant_i.value = 0
+    bench.queue.clear()
+    for _ in range(3):
+        await FallingEdge(dut.clk_i)
+        assert int(dut.m_axis_tvalid_o.value) == 0, "TVALID during reset"
+        assert int(dut.record_req_o.value) >> 9 == 0, "record request during reset"
+        assert int(dut.ring_req_o.value) == 0, "ring request during reset"
+    dut.rst_ni.value = 1
+    bench.expected.clear()
+    fragments = bench.fragments
+
+    for index in range(6):
+        bench.queue.append(entry(193 + index, index % 2, int(index == 3)))
+    await bench.run(600)
+    assert bench.fragments - fragments == 6 and not bench.expected and not bench.queue
+
+
 def test_jtp_readout_unit():
     tests = Path(__file__).resolve().parent
     os.environ["PYTHONPATH"] = os.pathsep.join(
