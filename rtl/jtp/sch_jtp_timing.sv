@@ -51,6 +51,7 @@ module sch_jtp_timing
   localparam logic [JTP_PAIR_W-1:0] LastPair = JTP_PAIR_W'(Pairs - 1);
   localparam logic [JTP_BCID_W-1:0] ExpireDistance = JTP_BCID_W'(JTP_EXPIRE_AGE);
   localparam logic [JTP_BCID_W-1:0] ExpireDistanceNext = JTP_BCID_W'(JTP_EXPIRE_AGE - 1);
+  localparam logic [JTP_XING_W-1:0] ExpireCrossings = JTP_XING_W'(JTP_EXPIRE_AGE);
 
   typedef struct packed {
     logic [JTP_XING_W-1:0] crossing;
@@ -98,6 +99,8 @@ module sch_jtp_timing
   logic [JTP_XING_W-1:0] latest_crossing;
   logic first_known;
   logic [JTP_XING_W-1:0] first_crossing;
+  logic [JTP_XING_W-1:0] first_age;
+  logic first_passed;
 
   // schedule and close
   sched_t sched;
@@ -133,6 +136,7 @@ module sch_jtp_timing
   logic [JTP_XING_W-1:0] admit_crossing_ref;
   logic [JTP_BCID_W-1:0] admit_distance;
   logic [JTP_XING_W-1:0] admit_first_lead;
+  logic admit_first_passed;
   logic [JTP_XING_W-1:0] admit_first_gap;
   logic [JTP_BCID_W-1:0] admit_bcid;
   logic [JTP_EVID_W-1:0] admit_evid;
@@ -241,6 +245,7 @@ module sch_jtp_timing
       latest_crossing <= '0;
       first_known <= 1'b0;
       first_crossing <= '0;
+      first_passed <= 1'b0;
     end else begin
       active_bank <= start_bank;
       if (strobe_q) begin
@@ -256,11 +261,17 @@ module sch_jtp_timing
         first_known <= 1'b1;
         first_crossing <= processed;
       end
+      first_passed <= first_known && (first_passed || first_age >= ExpireCrossings);
     end
   end
 
+  // The test of an accept against the first processed crossing stops for good once the crossing
+  // is 504 past it. Any accept that could still fail it is out of reach by then, and the signed
+  // difference would turn negative again 32,768 crossings after the enable.
+  assign first_age = crossing - first_crossing;
+
   assign active_bank_o = active_bank;
-  assign swap_taken_o  = swap_now;
+  assign swap_taken_o = swap_now;
 
   // schedule, one column pair a cycle, restarted by every taken strobe
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -377,6 +388,7 @@ module sch_jtp_timing
     admit_crossing_ref <= accept_crossing;
     admit_distance <= distance;
     admit_first_lead <= first_lead;
+    admit_first_passed <= first_passed;
     admit_bcid <= accept_bcid_q;
     admit_evid <= accept_evid_q;
     admit_towers <= ctrl_i.tower_readout;
@@ -389,7 +401,7 @@ module sch_jtp_timing
   // A strobe in this cycle opens the crossing after the accept's reference, which the queue's own
   // age check does not see for an entry still on its way in.
   assign admit_first_gap = admit_first_lead - JTP_XING_W'(admit_distance);
-  assign admit_before_first = admit_first_gap[JTP_XING_W-1];
+  assign admit_before_first = !admit_first_passed && admit_first_gap[JTP_XING_W-1];
   assign admit_out_of_reach = admit_distance >= ExpireDistance ||
                               (strobe_q && admit_distance >= ExpireDistanceNext);
 

@@ -813,6 +813,7 @@ class TimingBench:
 
         # processing and accepts
         self.first = None
+        self.first_passed = False
         self.any_started = False
         self.latest = 0
         self.queue = deque()
@@ -902,6 +903,10 @@ class TimingBench:
                     self.first = processed
                 self.any_started = True
                 self.latest = processed
+
+            # the test against the first processed crossing stops once 504 crossings are past it
+            if self.first is not None and (self.crossing - self.first) % XING_MOD >= EXPIRE_AGE:
+                self.first_passed = True
             self.last_started = started
             self.sched.set(cycle + 2, (cycle + 2, started, processed, self.bank))
 
@@ -934,7 +939,8 @@ class TimingBench:
                     evid_jump=jump,
                 )
                 entry.appear = cycle + 3
-                if distance >= EXPIRE_AGE or signed16(crossing - first) < 0:
+                before_first = not self.first_passed and signed16(crossing - first) < 0
+                if distance >= EXPIRE_AGE or before_first:
                     entry.expire(cycle + 3, cycle + 3)
                 self.lost_pending = False
                 self.queue.append(entry)
@@ -949,6 +955,7 @@ class TimingBench:
         if ctrl["enable"]:
             return
         self.first = None
+        self.first_passed = False
         for entry in self.queue:
             started = self.any_started and signed16(self.latest - entry.fields["crossing"]) >= 0
             if not started:
@@ -985,7 +992,11 @@ class TimingBench:
         if expired is None:
             self.stats["ambiguous"] += 1
         else:
-            assert seen["expired"] == expired, f"cycle {cycle}: head expired {seen['expired']}"
+            assert seen["expired"] == expired, (
+                f"cycle {cycle}: head expired {seen['expired']}, expected from cycle {head.must}, "
+                f"entry {head.fields} from cycle {head.appear - 3}, crossing {self.crossing}, "
+                f"first {self.first}, latest {self.latest}, control {self.ctrl}"
+            )
         return True
 
     async def step(self, strobe=None, accept=None, pop_rate=0.0):
@@ -1270,6 +1281,29 @@ async def timing_run(dut, seed, enable_first):
 
 
 @cocotb.test()
+async def timing_long_run(dut):
+    """Accepts keep their data past 32,768 crossings after the enable."""
+    rng = random.Random(int(cocotb.plusargs.get("bench_seed", "1")) + 200)
+    bench = TimingBench(dut, rng.randrange(1 << 16))
+    bench.ctrl["enable"] = 1
+    await reset(dut, bench.idle_inputs())
+
+    # strobes every other cycle run the crossing counter round quickly, with an accept now and
+    # then at a short distance
+    for crossing in range(XING_MOD // 2 + 1200):
+        accept = None
+        if crossing % 97 == 0 and crossing > RING_DEPTH:
+            accept = bench.make_accept(rng.randrange(20))
+        await bench.step(strobe=bench.next_strobe(), accept=accept, pop_rate=1.0)
+        await bench.step(pop_rate=1.0)
+    await bench.crossings(20, accept_rate=1.0, distances=(0, 40), pop_rate=1.0)
+    bench.final()
+    expired = bench.stats["expired"]
+    dut._log.info("long run: %d entries, %d expired", bench.stats["entries"], expired)
+    assert bench.stats["entries"] > 300 and expired == 0
+
+
+@cocotb.test()
 async def timing_enabled_late(dut):
     await timing_run(dut, int(cocotb.plusargs.get("bench_seed", "1")), enable_first=False)
 
@@ -1310,6 +1344,7 @@ def test_jtp_timing(links, monkeypatch):
         file_list=None,
         extra_sources=sources("sch_jtp_accept_queue.sv", "sch_jtp_timing.sv")
         + [ROOT / "dv" / "jtp" / "tb" / "sch_jtp_timing_tb.sv"],
-        testcase=["timing_enabled_late", "timing_enabled_at_reset"],
+        testcase=["timing_enabled_late", "timing_enabled_at_reset"]
+        + (["timing_long_run"] if links == 16 else []),
         plusargs=[f"+bench_seed={links}"],
     )
