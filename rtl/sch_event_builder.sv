@@ -31,6 +31,7 @@ module sch_event_builder
     output logic [SamplesW-1:0] derand_rdata_o,
     output logic event_ready_o,
     output desc_t event_desc_o,
+    input logic event_take_i,
 
     // busy
     input logic [3:0] busy_level_i,
@@ -107,8 +108,13 @@ module sch_event_builder
   // slots
   logic [SlotPtrW-1:0] wr_slot_q;
   logic [SlotPtrW-1:0] rd_slot_q;
+  logic [SlotPtrW-1:0] show_slot_q;
+  logic [SlotPtrW-1:0] show_slot_inc;
   logic [SCH_SLOT_W-1:0] wr_idx;
   logic [SCH_SLOT_W-1:0] rd_idx;
+  logic [SCH_SLOT_W-1:0] show_idx;
+  logic [SCH_SLOT_W-1:0] show_inc_idx;
+  logic [SlotPtrW-1:0] slots_taken;
   logic [SlotPtrW-1:0] slots_used;
   logic slots_full;
   desc_t new_desc;
@@ -122,6 +128,8 @@ module sch_event_builder
   logic [DerandAddrW-1:0] ram_raddr;
   logic [SamplesW-1:0] ram_rdata;
   logic zero_q;
+  logic next_ready;
+  desc_t next_desc;
   logic event_ready_q;
   desc_t event_desc_q;
 
@@ -239,7 +247,11 @@ module sch_event_builder
   // slot ring
   assign wr_idx = wr_slot_q[SCH_SLOT_W-1:0];
   assign rd_idx = rd_slot_q[SCH_SLOT_W-1:0];
+  assign show_idx = show_slot_q[SCH_SLOT_W-1:0];
+  assign show_slot_inc = show_slot_q + 1'b1;
+  assign show_inc_idx = show_slot_inc[SCH_SLOT_W-1:0];
   assign slots_used = wr_slot_q - rd_slot_q;
+  assign slots_taken = show_slot_q - rd_slot_q;
   assign slots_full = slots_used[SCH_SLOT_W];
   assign pop = derand_req_i.valid && derand_req_i.pop;
 
@@ -247,12 +259,16 @@ module sch_event_builder
     if (!rst_ni) begin
       wr_slot_q <= '0;
       rd_slot_q <= '0;
+      show_slot_q <= '0;
     end else begin
       if (commit) begin
         wr_slot_q <= wr_slot_q + 1'b1;
       end
       if (pop) begin
         rd_slot_q <= rd_slot_q + 1'b1;
+      end
+      if (event_take_i) begin
+        show_slot_q <= show_slot_inc;
       end
     end
   end
@@ -336,15 +352,19 @@ module sch_event_builder
 
   assign derand_rdata_o = zero_q ? '0 : ram_rdata;
 
-  // oldest event
+  // Events are shown in slot order, and a taken event is read later, so the next one is shown
+  // while the feeder still reads it. Both candidates come from flops and the take only selects.
+  assign next_ready = event_take_i ? complete_q[show_inc_idx] : complete_q[show_idx];
+  assign next_desc = event_take_i ? desc_q[show_inc_idx] : desc_q[show_idx];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_ready_q <= 1'b0;
       event_desc_q  <= '0;
     end else begin
-      event_ready_q <= complete_q[rd_idx] && !pop;
-      if (complete_q[rd_idx] && !pop) begin
-        event_desc_q <= desc_q[rd_idx];
+      event_ready_q <= next_ready;
+      if (next_ready) begin
+        event_desc_q <= next_desc;
       end
     end
   end
@@ -416,8 +436,12 @@ module sch_event_builder
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    derand_req_i.valid |-> derand_req_i.row < desc_q[rd_idx].window);
   assert property (@(posedge clk_i) disable iff (!rst_ni) derand_req_i.pop |-> derand_req_i.valid);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |=> !event_ready_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) event_ready_o |-> complete_q[rd_idx]);
+
+  // only a shown event is taken, and only a taken one is read
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_take_i |-> event_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_ready_o |-> complete_q[show_idx]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) derand_req_i.valid |-> slots_taken != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slots_taken <= slots_used);
 
   // an event being copied or offered is still counted as held
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -15,6 +15,7 @@ module sch_scheduler
     // derandomizers
     input logic  [Links-1:0] event_ready_i,
     input desc_t [Links-1:0] event_desc_i,
+    output logic [Links-1:0] event_take_o,
 
     // link state and weights
     input link_state_t [Links-1:0] link_state_i,
@@ -46,11 +47,14 @@ module sch_scheduler
   localparam int unsigned CreditW = SCH_WEIGHT_W + 2;
   localparam int unsigned CountW = 2;
   localparam int unsigned FeederEvents = 3;
+  localparam int unsigned UnreadW = 2;
+  localparam logic [UnreadW-1:0] UnreadLimit = UnreadW'(2);
   localparam int unsigned DrainW = 4;
 
   localparam int unsigned TreeSize = 1 << LinkIdxW;
   localparam int unsigned FragWords = sch_fragment_rec_words(CFG);
   localparam logic [SCH_REC_AW:0] FragRoom = (SCH_REC_AW + 1)'(FragWords);
+  localparam logic [SCH_REC_AW:0] TwoFragRoom = (SCH_REC_AW + 1)'(2 * FragWords);
 
   function automatic logic [Links-1:0] prefix_or(logic [Links-1:0] value);
     logic [Links-1:0] result;
@@ -84,7 +88,8 @@ module sch_scheduler
   endfunction
 
   logic [Links-1:0] room_q;
-  logic [Links-1:0] reading_q;
+  logic [Links-1:0][UnreadW-1:0] unread_q;
+  logic [Links-1:0] taken_q;
   logic [Links-1:0][CountW-1:0] count_q;
   logic [Links-1:0][PipeW-1:0] bound_q;
   logic [Links-1:0][DrainW-1:0] draining_q;
@@ -97,22 +102,22 @@ module sch_scheduler
   logic [SCH_LINK_W-1:0] pick_link_q;
   logic [PipeW-1:0] pick_pipe_q;
 
+  logic [Links-1:0] reserving;
+  logic [Links-1:0] holding;
   logic [Links-1:0] open_links;
   logic [Pipes-1:0][Links-1:0] usable;
   logic [Links-1:0] pipe_links;
   logic [Links-1:0] members;
   logic [Links-1:0] has_credit;
-  logic [Links-1:0] can_borrow;
   logic round_open;
   logic [Links-1:0] credited;
-  logic [Links-1:0] borrowers;
-  logic borrow;
   logic [Links-1:0] richest;
   logic [Links-1:0] request;
   logic [Links-1:0] upper_request;
   logic [Links-1:0] pick_onehot;
   logic [SCH_LINK_W-1:0] pick_link;
   logic [Pipes-1:0] pipe_free;
+  logic [Pipes-1:0] servable;
   logic [PipeW-1:0] pick_pipe;
   logic pipe_found;
   logic pick_valid;
@@ -120,33 +125,42 @@ module sch_scheduler
   logic [Links-1:0] read_mask;
   logic [Links-1:0] done_mask;
   logic [Links-1:0] result_mask;
-  logic [Links-1:0] popped_q;
   credit_t [Links-1:0] weight;
   credit_t [Links-1:0] refill;
 
-  // Record room is registered, so it lags rec_free_i by a cycle and the reservation of a grant by
-  // three. A link is picked again only after its feeder has read the previous event, which is
-  // later than that, so the room seen at the pick already counts every earlier reservation.
+  // Record room is registered, so it lags rec_free_i by a cycle and the reservation of a pick by
+  // three. A link picked again within that time needs room for the fragment still on its way.
+  always_comb begin
+    reserving = taken_q;
+    if (reserve_valid_o) begin
+      reserving[LinkIdxW'(reserve_link_o)] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       room_q <= '0;
     end else begin
       for (int l = 0; l < Links; l++) begin
-        room_q[l] <= rec_free_i[l] >= FragRoom;
+        room_q[l] <= rec_free_i[l] >= (reserving[l] ? TwoFragRoom : FragRoom);
       end
     end
   end
 
-  // The derandomizer still shows the popped slot as ready in the cycle of the pop and drops ready
-  // in the next one, so a link is held from its pick until the cycle after its feeder pops.
-  assign open_links = event_ready_i & room_q & ~reading_q;
+  // The derandomizer shows a link's next complete event from the cycle after the take, so a
+  // picked link sits out one cycle. Two granted events of a link may wait to be read.
+  always_comb begin
+    for (int l = 0; l < Links; l++) begin
+      open_links[l] = event_ready_i[l] && room_q[l] && !taken_q[l] && unread_q[l] != UnreadLimit;
+      holding[l] = event_ready_i[l] || taken_q[l] || unread_q[l] != '0;
+    end
+  end
 
   // links that take part in the round, including those whose slot is being read
   always_comb begin
-    members = (event_ready_i | reading_q | popped_q) & room_q;
+    members = holding & room_q;
     for (int l = 0; l < Links; l++) begin
       has_credit[l] = credit_q[l] > credit_t'(0);
-      can_borrow[l] = credit_q[l] > -weight[l];
     end
     round_open = (members & has_credit) != '0;
   end
@@ -183,7 +197,17 @@ module sch_scheduler
     end
   end
 
-  // pipes taken in turn, skipping a pipe that no open link can use
+  // A round stays open while any link in it has credit, even one that waits for its own feeder,
+  // and a pipe is served only by links with credit until the round is over. A link keeps its pipe
+  // while it is backlogged, so serving the idle pipe from the next round would cut the credit of
+  // the links bound to the busier one.
+  always_comb begin
+    for (int p = 0; p < Pipes; p++) begin
+      servable[p] = (usable[p] & (round_open ? has_credit : '1)) != '0;
+    end
+  end
+
+  // pipes taken in turn, skipping a pipe that cannot be served
   always_comb begin
     pipe_found = 1'b0;
     pick_pipe  = '0;
@@ -193,7 +217,7 @@ module sch_scheduler
       if (p >= Pipes) begin
         p = p - Pipes;
       end
-      if (!pipe_found && pipe_free[p] && usable[p] != '0) begin
+      if (!pipe_found && pipe_free[p] && servable[p]) begin
         pipe_found = 1'b1;
         pick_pipe  = PipeW'(p);
       end
@@ -203,22 +227,15 @@ module sch_scheduler
   always_comb begin
     pipe_links = usable[pick_pipe];
     for (int l = 0; l < Links; l++) begin
-      credited[l]  = pipe_links[l] && has_credit[l];
-      borrowers[l] = pipe_links[l] && can_borrow[l];
-      richest[l]   = credited[l] && (credit_q[l] >= top_credit_q);
+      credited[l] = pipe_links[l] && has_credit[l];
+      richest[l]  = credited[l] && (credit_q[l] >= top_credit_q);
     end
   end
 
-  // A round stays open while any link in it has credit, even one that waits for its own feeder.
-  // A free pipe that none of those can use goes to a link that borrows from its next round, down
-  // to one round of debt.
-  assign borrow = pipe_found && (credited == '0) && round_open && (borrowers != '0);
-  assign new_round = pipe_found && (credited == '0) && !borrow;
+  assign new_round = pipe_found && (credited == '0);
   always_comb begin
     if (new_round) begin
       request = pipe_links;
-    end else if (borrow) begin
-      request = borrowers;
     end else begin
       request = (richest != '0) ? richest : credited;
     end
@@ -241,12 +258,12 @@ module sch_scheduler
   end
 
   // A link keeps at most one round of credit into the next round, and only
-  // while it has a complete event and is active. Debt is always carried.
+  // while it has a complete event and is active.
   always_comb begin
     for (int l = 0; l < Links; l++) begin
       weight[l] = (link_ctrl_i[l].weight == '0) ? credit_t'(1) : credit_t'(link_ctrl_i[l].weight);
-      refill[l] = weight[l] + ((credit_q[l] < credit_t'(0)) ? credit_q[l] : credit_t'(0));
-      if (event_ready_i[l] && link_state_i[l].active) begin
+      refill[l] = weight[l];
+      if (holding[l] && link_state_i[l].active) begin
         refill[l] = weight[l] + ((credit_q[l] < weight[l]) ? credit_q[l] : weight[l]);
       end
     end
@@ -292,15 +309,15 @@ module sch_scheduler
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reading_q <= '0;
-      popped_q <= '0;
+      unread_q <= '0;
+      taken_q <= '0;
       count_q <= '0;
       bound_q <= '0;
       draining_q <= '0;
     end else begin
-      reading_q <= (reading_q & ~read_mask) | pick_onehot;
-      popped_q  <= read_mask;
+      taken_q <= pick_onehot;
       for (int l = 0; l < Links; l++) begin
+        unread_q[l] <= unread_q[l] + UnreadW'(pick_onehot[l]) - UnreadW'(read_mask[l]);
         count_q[l] <= count_q[l] + CountW'(pick_onehot[l]) - CountW'(done_mask[l]);
         draining_q[l] <= draining_q[l] + DrainW'(done_mask[l]) - DrainW'(result_mask[l]);
         if (pick_onehot[l]) begin
@@ -328,6 +345,8 @@ module sch_scheduler
       end
     end
   end
+
+  assign event_take_o = taken_q;
 
   // grant and reservation
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -366,10 +385,10 @@ module sch_scheduler
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_valid_o == (grant_valid_o != '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       new_round |-> credited == '0 && pipe_links != '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(new_round && borrow));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) new_round |-> !round_open);
 
-  // one slot granted once
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (pick_onehot & reading_q) == '0);
+  // one event taken once
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pick_onehot & taken_q) == '0);
 
   for (genvar p = 1; p < Pipes; p++) begin : g_pair_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -381,10 +400,10 @@ module sch_scheduler
   for (genvar l = 0; l < Links; l++) begin : g_link_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pick_onehot[l] |-> event_ready_i[l] && room_q[l]
-            && (new_round || (borrow && can_borrow[l]) || has_credit[l]));
+            && (new_round || has_credit[l]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         credit_q[l] <= credit_t'(2 * ((1 << SCH_WEIGHT_W) - 1))
-            && credit_q[l] >= -credit_t'((1 << SCH_WEIGHT_W) - 1));
+            && credit_q[l] >= credit_t'(0));
 
     // bound feeder and event count
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -393,7 +412,12 @@ module sch_scheduler
         pick_onehot[l] && !done_mask[l] |-> 32'(count_q[l]) < FeederEvents);
     assert property (@(posedge clk_i) disable iff (!rst_ni) done_mask[l] |-> count_q[l] != '0);
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q[l]) <= FeederEvents);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) reading_q[l] |-> count_q[l] != '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) taken_q[l] |-> event_ready_i[l]);
+
+    // granted events not yet read
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unread_q[l] <= UnreadLimit);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unread_q[l] <= count_q[l]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) read_mask[l] |-> unread_q[l] != '0);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         result_mask[l] |-> draining_q[l] != '0 || done_mask[l]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) draining_q[l] != '1);
@@ -403,15 +427,14 @@ module sch_scheduler
     assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o[p] |-> feeder_ready_i[p]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         grant_valid_o[p] |-> reserve_link_o == grant_o[p].link
-            && reading_q[LinkIdxW'(grant_o[p].link)]
+            && unread_q[LinkIdxW'(grant_o[p].link)] != '0
             && bound_q[LinkIdxW'(grant_o[p].link)] == PipeW'(p));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        grant_valid_o[p] |-> event_ready_i[LinkIdxW'(grant_o[p].link)]
-            && rec_free_i[grant_o[p].link] >= FragRoom
+        grant_valid_o[p] |-> rec_free_i[grant_o[p].link] >= FragRoom
             && grant_o[p].rec_base == rec_alloc_ptr_i[grant_o[p].link]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         feeder_read_i[p] |-> 32'(feeder_read_link_i[p]) < Links
-            && reading_q[LinkIdxW'(feeder_read_link_i[p])]
+            && unread_q[LinkIdxW'(feeder_read_link_i[p])] != '0
             && bound_q[LinkIdxW'(feeder_read_link_i[p])] == PipeW'(p));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         feeder_done_i[p] |-> 32'(feeder_done_link_i[p]) < Links

@@ -81,6 +81,7 @@ module sch_top
   logic [Links-1:0][SamplesW-1:0] derand_rdata;
   logic [Links-1:0] event_ready;
   sch_desc_t [Links-1:0] event_desc;
+  logic [Links-1:0] event_take;
   logic [Links-1:0] link_busy;
   logic [Links-1:0] link_events;
 
@@ -282,6 +283,7 @@ module sch_top
         .derand_rdata_o (derand_rdata[l]),
         .event_ready_o  (event_ready[l]),
         .event_desc_o   (event_desc[l]),
+        .event_take_i   (event_take[l]),
         .busy_level_i   (gctrl.link_busy_level),
         .busy_o         (link_busy[l]),
         .events_o       (link_events[l])
@@ -297,6 +299,7 @@ module sch_top
       .rst_ni            (rst_n),
       .event_ready_i     (event_ready),
       .event_desc_i      (event_desc),
+      .event_take_o      (event_take),
       .link_state_i      (link_state),
       .link_ctrl_i       (link_ctrl),
       .rec_free_i        (rec_free),

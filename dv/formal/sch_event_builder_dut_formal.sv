@@ -20,6 +20,7 @@ module sch_event_builder_dut_formal
     input sch_derand_req_t derand_req_i,
     output logic [SamplesW-1:0] derand_rdata_o,
     output logic event_ready_o,
+    input logic event_take_i,
     output sch_desc_t event_desc_o,
     input logic [3:0] busy_level_i,
     output logic busy_o,
@@ -32,6 +33,7 @@ module sch_event_builder_dut_formal
     output logic [SCH_SLOT_W-1:0] fill_slot_o,
     output logic [SlotPtrW-1:0] wr_slot_o,
     output logic [SlotPtrW-1:0] rd_slot_o,
+    output logic [SlotPtrW-1:0] show_slot_o,
     output sch_desc_t [Slots-1:0] desc_o,
     output logic [Slots-1:0] complete_o
 );
@@ -55,6 +57,7 @@ module sch_event_builder_dut_formal
       .derand_rdata_o (derand_rdata_o),
       .event_ready_o  (event_ready_o),
       .event_desc_o   (event_desc_o),
+      .event_take_i   (event_take_i),
       .busy_level_i   (busy_level_i),
       .busy_o         (busy_o),
       .events_o       ()
@@ -71,6 +74,7 @@ module sch_event_builder_dut_formal
   assign fill_slot_o = u_builder.fill_slot_q;
   assign wr_slot_o = u_builder.wr_slot_q;
   assign rd_slot_o = u_builder.rd_slot_q;
+  assign show_slot_o = u_builder.show_slot_q;
   assign desc_o = u_builder.desc_q;
   assign complete_o = u_builder.complete_q;
 

@@ -41,6 +41,7 @@ module sch_event_builder_formal
   logic [SCH_SLOT_W-1:0] fill_slot;
   logic [SlotPtrW-1:0] wr_slot;
   logic [SlotPtrW-1:0] rd_slot;
+  logic [SlotPtrW-1:0] show_slot;
   sch_desc_t [Slots-1:0] desc;
   logic [Slots-1:0] complete;
 
@@ -153,6 +154,7 @@ module sch_event_builder_formal
       .derand_rdata_o (derand_rdata),
       .event_ready_o  (event_ready),
       .event_desc_o   (event_desc),
+      .event_take_i   (take),
       .busy_level_i   (4'd10),
       .busy_o         (busy),
       .head_valid_o   (head_valid),
@@ -164,6 +166,7 @@ module sch_event_builder_formal
       .fill_slot_o    (fill_slot),
       .wr_slot_o      (wr_slot),
       .rd_slot_o      (rd_slot),
+      .show_slot_o    (show_slot),
       .desc_o         (desc),
       .complete_o     (complete)
   );
@@ -232,8 +235,11 @@ module sch_event_builder_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !head_valid || (pending != '0 && head == entry_q[rd_ptr[IndexW-1:0]]));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !event_ready || (used != '0 && complete[rd_slot[SCH_SLOT_W-1:0]] &&
-                                    event_desc == desc[rd_slot[SCH_SLOT_W-1:0]]));
+                   show_slot == rd_slot + SlotPtrW'(reading_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !event_ready || (used > SlotPtrW'(reading_q) &&
+                                    complete[show_slot[SCH_SLOT_W-1:0]] &&
+                                    event_desc == desc[show_slot[SCH_SLOT_W-1:0]]));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !reading_q || (used != '0 && complete[rd_slot[SCH_SLOT_W-1:0]] &&
                                   row_q < read_window_q &&

@@ -108,8 +108,8 @@ module sch_random_formal;
       fifo_hits[2] <= fifo_hits[2] + 32'(u_fifo.g_fifo[2].tracked_pop);
       queue_hits   <= queue_hits + 32'(u_accept_queue.tracking && &u_accept_queue.passed);
       grant_hits   <= grant_hits + 32'(u_scheduler.reserve_valid);
-      if (32'(u_scheduler.wait_q[0]) > longest_wait) begin
-        longest_wait <= 32'(u_scheduler.wait_q[0]);
+      if (32'(u_scheduler.others_q[0]) > longest_wait) begin
+        longest_wait <= 32'(u_scheduler.others_q[0]);
       end
       buffer_hits <= buffer_hits + 32'(u_out_buffer.checking);
       raw_hits <= raw_hits + 32'(u_out_buffer.raw_checking);
@@ -142,7 +142,7 @@ module sch_random_formal;
     if (cycle == cycles) begin
       $display("fifo tracked pops %0d %0d %0d", fifo_hits[0], fifo_hits[1], fifo_hits[2]);
       $display("accept queue tracked entries %0d", queue_hits);
-      $display("scheduler grants %0d, longest wait of link 0 %0d", grant_hits, longest_wait);
+      $display("scheduler grants %0d, most grants to others while link 0 waited %0d", grant_hits, longest_wait);
       $display("output buffer tracked words %0d, raw words %0d, sequence numbers %0d", buffer_hits,
                raw_hits, seq_hits);
       $display("output arbiter packets picked %0d", pick_hits);

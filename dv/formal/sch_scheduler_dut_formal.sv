@@ -11,6 +11,7 @@ module sch_scheduler_dut_formal
     input logic rst_ni,
     input logic [Links-1:0] event_ready_i,
     input sch_desc_t [Links-1:0] event_desc_i,
+    output logic [Links-1:0] event_take_o,
     input sch_link_state_t [Links-1:0] link_state_i,
     input sch_link_ctrl_t [Links-1:0] link_ctrl_i,
     input logic [Links-1:0][SCH_REC_AW:0] rec_free_i,
@@ -26,7 +27,8 @@ module sch_scheduler_dut_formal
     input logic [Pipes-1:0][SCH_LINK_W-1:0] feeder_done_link_i,
     input logic [Pipes-1:0] result_done_i,
     input logic [Pipes-1:0][SCH_LINK_W-1:0] result_done_link_i,
-    output logic [Links-1:0] reading_o,
+    output logic [Links-1:0][1:0] unread_o,
+    output logic [Links-1:0] room_o,
     output logic [Links-1:0][1:0] count_o,
     output logic [Links-1:0][3:0] draining_o,
     output logic [Links-1:0][PipeW-1:0] bound_o,
@@ -45,6 +47,7 @@ module sch_scheduler_dut_formal
       .rst_ni            (rst_ni),
       .event_ready_i     (event_ready_i),
       .event_desc_i      (event_desc_i),
+      .event_take_o      (event_take_o),
       .link_state_i      (link_state_i),
       .link_ctrl_i       (link_ctrl_i),
       .rec_free_i        (rec_free_i),
@@ -65,7 +68,8 @@ module sch_scheduler_dut_formal
   /* verilator lint_on PINCONNECTEMPTY */
 
   // internal state for the proof
-  assign reading_o = u_scheduler.reading_q;
+  assign unread_o = u_scheduler.unread_q;
+  assign room_o = u_scheduler.room_q;
   assign count_o = u_scheduler.count_q;
   assign draining_o = u_scheduler.draining_q;
   assign bound_o = u_scheduler.bound_q;

@@ -20,6 +20,9 @@ module sch_scheduler_formal
 );
 
   localparam int unsigned FeederDepth = 3;
+  localparam int unsigned StockW = 2;
+  localparam logic [StockW-1:0] StockLimit = StockW'(3);
+  localparam logic [1:0] UnreadLimit = 2'd2;
   localparam int unsigned HeldW = 2;
   localparam int unsigned DrainDepth = 4;
   localparam int unsigned DrainW = 3;
@@ -27,14 +30,19 @@ module sch_scheduler_formal
   localparam logic [UsedW-1:0] RecDepth = UsedW'(SCH_FORMAL_CFG.record_fifo_depth);
   localparam logic [UsedW-1:0] FragWords = UsedW'(sch_fragment_rec_words(SCH_FORMAL_CFG));
 
+  function automatic int unsigned effective_weight(logic [SCH_WEIGHT_W-1:0] weight);
+    return (weight == '0) ? 1 : 32'(weight);
+  endfunction
+
   // the feeder read and the pipeline exit are requested per pipe on the pop inputs
   if (Links < 2 * Pipes) begin : g_stimulus_check
     $error("the harness needs two pop inputs a pipe");
   end
 
   // environment state
-  logic [Links-1:0] event_q;
-  logic [Links-1:0] consumed_q;
+  logic [Links-1:0][StockW-1:0] stock_q;
+  logic [Links-1:0][StockW-1:0] taken_q;
+  logic [Links-1:0] shown_q;
   logic [Links-1:0][UsedW-1:0] used_q;
   logic [Links-1:0][SCH_WEIGHT_W-1:0] weight_q;
   logic [Pipes-1:0] ready_q;
@@ -48,6 +56,7 @@ module sch_scheduler_formal
   sch_link_state_t [Links-1:0] link_state;
   sch_link_ctrl_t [Links-1:0] link_ctrl;
   logic [Links-1:0][SCH_REC_AW:0] rec_free;
+  logic [Links-1:0] take;
   logic reserve_valid;
   logic [SCH_LINK_W-1:0] reserve_link;
   logic [Pipes-1:0] grant_valid;
@@ -58,7 +67,8 @@ module sch_scheduler_formal
   logic [Pipes-1:0][SCH_LINK_W-1:0] done_link;
   logic [Pipes-1:0] result_done;
   logic [Pipes-1:0][SCH_LINK_W-1:0] result_link;
-  logic [Links-1:0] reading;
+  logic [Links-1:0][1:0] unread;
+  logic [Links-1:0] room;
   logic [Links-1:0][1:0] count;
   logic [Links-1:0][3:0] draining;
   logic [Links-1:0][PipeW-1:0] bound;
@@ -111,22 +121,19 @@ module sch_scheduler_formal
     end
   end
 
-  // A complete event stays ready until its feeder pops it, including the cycle of the pop. The
-  // derandomizer then shows no event for one cycle.
+  // The derandomizer holds up to three complete events and shows the oldest one not yet taken, a
+  // cycle after the take or the event's arrival. Its feeder reads taken events in order.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_q <= '0;
-      consumed_q <= '0;
+      stock_q <= '0;
+      taken_q <= '0;
+      shown_q <= '0;
     end else begin
       for (int l = 0; l < Links; l++) begin
-        if (popped[l]) begin
-          event_q[l] <= 1'b0;
-          consumed_q[l] <= 1'b0;
-        end else if (granted[l]) begin
-          consumed_q[l] <= 1'b1;
-        end else if (event_i[l]) begin
-          event_q[l] <= 1'b1;
-        end
+        stock_q[l] <= stock_q[l] + StockW'(event_i[l] && stock_q[l] != StockLimit)
+            - StockW'(popped[l]);
+        taken_q[l] <= taken_q[l] + StockW'(take[l]) - StockW'(popped[l]);
+        shown_q[l] <= stock_q[l] - taken_q[l] - StockW'(take[l]) != '0;
       end
     end
   end
@@ -221,8 +228,9 @@ module sch_scheduler_formal
   sch_scheduler_dut_formal u_dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .event_ready_i     (event_q),
+      .event_ready_i     (shown_q),
       .event_desc_i      ('0),
+      .event_take_o      (take),
       .link_state_i      (link_state),
       .link_ctrl_i       (link_ctrl),
       .rec_free_i        (rec_free),
@@ -238,7 +246,8 @@ module sch_scheduler_formal
       .feeder_done_link_i(done_link),
       .result_done_i     (result_done),
       .result_done_link_i(result_link),
-      .reading_o         (reading),
+      .unread_o          (unread),
+      .room_o            (room),
       .count_o           (count),
       .draining_o        (draining),
       .bound_o           (bound),
@@ -288,8 +297,7 @@ module sch_scheduler_formal
                      !grant_valid[p] || (32'(grant[p].link) < Links &&
                                          reserve_link == grant[p].link));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !grant_valid[p] || (event_q[grant_link[p]] && !consumed_q[grant_link[p]] &&
-                                         rec_free[grant_link[p]] >= (SCH_REC_AW + 1)'(FragWords)));
+                     !grant_valid[p] || rec_free[grant_link[p]] >= (SCH_REC_AW + 1)'(FragWords));
 
     // a link with events in one pipe, feeder or filter, is granted to no other
     for (genvar q = 0; q < Pipes; q++) begin : g_other
@@ -300,37 +308,58 @@ module sch_scheduler_formal
     end
   end
 
-  // at most one unread slot a link, and never a link in two pipes
+  // only a shown event is taken, at most two unread events a link, and never a link in two pipes
   for (genvar l = 0; l < Links; l++) begin : g_owner_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) unread_events[l] <= 4'(1));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !take[l] || shown_q[l]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unread_events[l] <= 4'(UnreadLimit));
     if (Pipes > 1) begin : g_pair
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        present[l][0] == '0 || present[l][1] == '0);
     end
   end
 
-  // links with an event that has room and is not yet granted, and how long each waits
+  // A link waits from the cycle in which it shows an event that it may take, with record room,
+  // until the cycle of its take. The other links spend what is left of their credit in this round,
+  // and all of their credit of the next one if the waiting link has none left. A pipe that the
+  // waiting link cannot use stays idle once the others are out of credit, so the bound holds
+  // whatever the feeders do.
+  localparam int unsigned GrantsW = 10;
+
   logic [Links-1:0] waiting;
-  logic [Links-1:0][9:0] wait_q;
+  logic [Links-1:0][GrantsW-1:0] others_weight;
+  logic [Links-1:0][GrantsW-1:0] grant_bound;
+  logic [Links-1:0][GrantsW-1:0] others_q;
 
   always_comb begin
     for (int l = 0; l < Links; l++) begin
-      waiting[l] = event_q[l] && !consumed_q[l] && rec_free[l] >= (SCH_REC_AW + 1)'(FragWords);
+      waiting[l] = shown_q[l] && !take[l] && unread[l] != UnreadLimit && room[l];
+      others_weight[l] = '0;
+      for (int m = 0; m < Links; m++) begin
+        if (m != l) begin
+          others_weight[l] = others_weight[l] + GrantsW'(effective_weight(weight_q[m]));
+        end
+      end
+      grant_bound[l] = GrantsW'(4) * others_weight[l] + GrantsW'(2);
     end
   end
 
+  // grants to other links while a link waits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q <= '0;
+      others_q <= '0;
     end else begin
       for (int l = 0; l < Links; l++) begin
-        if (!waiting[l] || granted[l]) begin
-          wait_q[l] <= '0;
-        end else if (wait_q[l] != '1) begin
-          wait_q[l] <= wait_q[l] + 1'b1;
+        if (!waiting[l]) begin
+          others_q[l] <= '0;
+        end else if (take != '0) begin
+          others_q[l] <= others_q[l] + 1'b1;
         end
       end
     end
+  end
+
+  for (genvar l = 0; l < Links; l++) begin : g_wait_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) others_q[l] <= grant_bound[l]);
   end
 
   // internal lemmas that make the proof inductive
@@ -356,11 +385,15 @@ module sch_scheduler_formal
     assert property (@(posedge clk_i) disable iff (!rst_ni) 4'(count[l]) == held_events[l] + in_flight[l]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) draining[l] == drain_events[l]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     reading[l] == (consumed_q[l] || granted[l] ||
-                                    (pick_valid && pick_link == SCH_LINK_W'(l))));
+                     4'(unread[l]) == 4'(taken_q[l]) + 4'(take[l]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     unread_events[l] + in_flight[l] == 4'(reading[l]));
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !consumed_q[l] || event_q[l]);
+                     unread_events[l] + in_flight[l] == 4'(unread[l]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) taken_q[l] <= stock_q[l]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unread[l] <= UnreadLimit);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !shown_q[l] || stock_q[l] - taken_q[l] != '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !take[l] || pick_valid &&
+                     pick_link == SCH_LINK_W'(l));
     assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_pipe_ok[l]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) used_q[l] <= RecDepth);
     for (genvar p = 0; p < Pipes; p++) begin : g_bound
@@ -370,7 +403,7 @@ module sch_scheduler_formal
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !pick_valid || waiting[pick_link[LinkIdxW-1:0]]);
+                   !pick_valid || take[pick_link[LinkIdxW-1:0]]);
 
   for (genvar p = 0; p < Pipes; p++) begin : g_pipe_lemma
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_count_q[p]) <= FeederDepth);
@@ -386,12 +419,57 @@ module sch_scheduler_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !pick_valid || (ready_q[pick_pipe] && !grant_valid[pick_pipe]));
 
+  // the ranking behind the wait bound: what the others may still take, in grants
+  logic [Links-1:0][GrantsW-1:0] others_left;
+  logic [Links-1:0][GrantsW-1:0] rounds_left;
+  logic [Links-1:0] other_taken;
+
+  always_comb begin
+    for (int l = 0; l < Links; l++) begin
+      others_left[l] = '0;
+      for (int m = 0; m < Links; m++) begin
+        if (m != l) begin
+          others_left[l] = others_left[l] + GrantsW'(credit[m]);
+        end
+      end
+      rounds_left[l] = (credit[l] != '0) ? '0 : GrantsW'(2) * others_weight[l];
+      other_taken[l] = (take & ~(Links'(1) << l)) != '0;
+    end
+  end
+
+  // record room seen by the scheduler, with the reservation of a pick still on its way
+  logic [Links-1:0] reserving;
+
+  always_comb begin
+    for (int l = 0; l < Links; l++) begin
+      reserving[l] = reserve_valid && reserve_link == SCH_LINK_W'(l);
+    end
+  end
+
+  for (genvar l = 0; l < Links; l++) begin : g_room_lemma
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !room[l] || rec_free[l] >= (SCH_REC_AW + 1)'(FragWords) *
+                                               (reserving[l] ? 2 : 1));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !take[l] || (rec_free[l] >= (SCH_REC_AW + 1)'(FragWords) && !reserving[l]));
+  end
+
+  for (genvar l = 0; l < Links; l++) begin : g_rank_lemma
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !credit[l][CreditW-1] &&
+                     credit[l] <= CreditW'(2 * effective_weight(weight_q[l])));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !waiting[l] || others_q[l] + GrantsW'(other_taken[l]) + others_left[l] +
+                                    rounds_left[l] <= grant_bound[l]);
+  end
+
   // reachability
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   grant_valid[1] && held_count_q[1] == HeldW'(2) && held_link_q[1][1] == grant_link[1] &&
                   held_link_q[1][0] == grant_link[1]);
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   grant_valid[0] && present[grant_link[0]][0] != '0 && read_count_q[0] == held_count_q[0]);
-  cover property (@(posedge clk_i) disable iff (!rst_ni) granted[0] && wait_q[0] >= 10'(6));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take[0] && others_q[0] >= GrantsW'(6));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) unread[0] == UnreadLimit && grant_valid[0]);
 
 endmodule

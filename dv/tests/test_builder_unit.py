@@ -15,6 +15,7 @@ RING_DEPTH = 512
 REACH = 510
 XING_MOD = 1 << 16
 SLOTS = 8
+TAKEN_LIMIT = 2
 
 ACCEPT_FIELDS = [
     ("evid", 24),
@@ -133,12 +134,10 @@ class Bench:
         self.expected = deque()
         self.committed = 0
         self.popped = 0
-        self.feeder_event = None
-        self.feeder_rows = []
+        self.taken = deque()
         self.feeder_delay = 0
         self.read_pending = None
         self.last_read = None
-        self.pop_pending = False
         self.ring_data = (0, 0)
         self.prev = None
 
@@ -284,33 +283,37 @@ class Bench:
             self.stats["rows_read"] += 1
         elif self.last_read is not None:
             assert data == self.last_read, "derandomizer read data did not hold"
-        if self.pop_pending:
-            assert int(dut.event_ready_o.value) == 0, "event ready stayed high after the pop"
-            self.pop_pending = False
         if int(dut.event_ready_o.value):
-            assert self.feeder_event is not None or self.expected, "event ready with no event"
+            assert self.expected, "event ready with every event taken"
 
     def drive_feeder(self):
+        # The feeder takes up to two events ahead and reads the rows of the oldest, in any order,
+        # from the cycle after its take on.
         dut = self.dut
-        request = {"valid": 0, "link": 0, "row": 0, "pop": 0}
-        if self.feeder_event is None and self.feeder_delay > 0:
+        take = 0
+        if self.feeder_delay > 0:
             self.feeder_delay -= 1
-        elif self.feeder_event is None and not self.feeder_stalled:
+        elif not self.feeder_stalled and len(self.taken) < TAKEN_LIMIT and self.rng.random() < 0.7:
             if int(dut.event_ready_o.value):
                 desc = unpack(DESC_FIELDS, int(dut.event_desc_o.value))
                 event = self.expected.popleft()
                 assert desc == event["desc"], f"descriptor {desc}, expected {event['desc']}"
-                self.feeder_event = event
-                self.feeder_rows = list(range(event["desc"]["window"]))
-                self.rng.shuffle(self.feeder_rows)
-        if self.feeder_event is not None and self.rng.random() >= self.feeder_gap:
-            row = self.feeder_rows.pop()
+                event["order"] = list(range(event["desc"]["window"]))
+                event["taken"] = self.cycle_count
+                self.rng.shuffle(event["order"])
+                self.taken.append(event)
+                take = 1
+        dut.event_take_i.value = take
+
+        request = {"valid": 0, "link": 0, "row": 0, "pop": 0}
+        oldest = self.taken[0] if self.taken else None
+        if oldest is not None and oldest["taken"] < self.cycle_count and self.rng.random() >= self.feeder_gap:
+            row = oldest["order"].pop()
             request = {"valid": 1, "link": self.link, "row": row, "pop": 0}
-            self.read_pending = self.feeder_event["rows"][row]
-            if not self.feeder_rows:
+            self.read_pending = oldest["rows"][row]
+            if not oldest["order"]:
                 request["pop"] = 1
-                self.feeder_event = None
-                self.pop_pending = True
+                self.taken.popleft()
                 self.popped += 1
                 self.stats["events"] += 1
                 self.feeder_delay = self.rng.randrange(4) if self.rng.random() < 0.5 else 0
@@ -397,6 +400,7 @@ class Bench:
         dut.rst_ni.value = 0
         dut.ring_gnt_i.value = 0
         dut.derand_req_i.value = 0
+        dut.event_take_i.value = 0
         self.clear()
         self.drive_queue(push=False)
         for _ in range(cycles):
@@ -419,7 +423,7 @@ class Bench:
         self.feeder_stalled = False
         for _ in range(limit):
             await self.step()
-            if not self.queued() and not self.expected and self.feeder_event is None:
+            if not self.queued() and not self.expected and not self.taken:
                 return
         raise AssertionError(f"not drained: {self.queued()} queued, {len(self.expected)} events")
 
@@ -436,6 +440,7 @@ async def start(dut, seed):
     dut.ring_rdata_i.value = 0
     dut.ring_rstatus_i.value = 0
     dut.derand_req_i.value = 0
+    dut.event_take_i.value = 0
     dut.busy_level_i.value = 10
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk_i, 4, unit="ns").start())

@@ -14,6 +14,7 @@ SATURATED_BACKLOG = 4
 FEEDER_READY_LEAD = 8
 DEFAULT_WINDOW = 7
 PIPELINE_LATENCY = 25
+UNREAD_LIMIT = 2
 
 
 class Layout:
@@ -141,7 +142,8 @@ class LinkModel:
         self.used = 0
         self.alloc = 0
         self.releases = []
-        self.popped = False
+        self.taken = 0
+        self.granted = 0
 
 
 class FeederModel:
@@ -190,17 +192,17 @@ class FeederModel:
 
 class RuleModel:
     """Who may be granted where: a link goes back to the feeder that holds its
-    events once that feeder has popped its previous slot, and to any feeder
-    only when no event of it is left in a feeder."""
+    events, with at most two of its events granted and not yet read, and to any
+    feeder only when no event of it is left in a feeder or a pipeline."""
 
     def __init__(self, links):
         self.count = [0] * links
         self.draining = [0] * links
         self.bound = [None] * links
-        self.unread = [False] * links
+        self.unread = [0] * links
 
     def check_grant(self, cycle, link, pipe):
-        assert not self.unread[link], f"cycle {cycle}: link {link} granted before its slot was read"
+        assert self.unread[link] < UNREAD_LIMIT, f"cycle {cycle}: link {link} granted with two events unread"
         if self.count[link] or self.draining[link]:
             assert pipe == self.bound[link], (
                 f"cycle {cycle}: link {link} granted to pipe {pipe} with {self.count[link]} events in pipe "
@@ -208,11 +210,11 @@ class RuleModel:
             )
         self.count[link] += 1
         self.bound[link] = pipe
-        self.unread[link] = True
+        self.unread[link] += 1
 
     def read(self, link):
-        assert self.unread[link]
-        self.unread[link] = False
+        assert self.unread[link] > 0
+        self.unread[link] -= 1
 
     def done(self, link):
         assert self.count[link] > 0
@@ -261,7 +263,8 @@ class SchedulerBench:
             link.used = 0
             link.alloc = 0
             link.releases = []
-            link.popped = False
+            link.taken = 0
+            link.granted = 0
         self.rule = RuleModel(self.cfg["links"])
         self.in_flight = {}
         self.results = []
@@ -280,14 +283,15 @@ class SchedulerBench:
             link.alloc = (link.alloc + cfg["frag_words"]) % REC_DEPTH
             self.pending_reserve = None
 
-        # a slot read in the last cycle leaves, and the derandomizer shows no event for one cycle
-        for link in self.links:
-            link.popped = False
+        # a slot read in the last cycle leaves, and it was taken before it was read
         for feeder in self.feeders:
             for entry in feeder.entries:
                 if entry["pop"] == self.cycle - 1:
-                    self.links[entry["link"]].events.popleft()
-                    self.links[entry["link"]].popped = True
+                    link = self.links[entry["link"]]
+                    assert link.taken > 0 and link.granted > 0
+                    link.events.popleft()
+                    link.taken -= 1
+                    link.granted -= 1
 
         for index, link in enumerate(self.links):
             if not link.hold_room:
@@ -309,11 +313,13 @@ class SchedulerBench:
         link.next_evid = (link.next_evid + 1) % (1 << 24)
 
     def drive(self):
+        # the derandomizer shows the oldest complete event not yet taken
         links = self.links
-        shown = [bool(link.events) and not link.popped for link in links]
+        shown = [len(link.events) > link.taken for link in links]
         self.dut.event_ready_i.value = pack_array([int(value) for value in shown], 1)
+        self.shown = shown
         self.dut.event_desc_i.value = pack_array(
-            [link.events[0] if link.events else 0 for link in links], DESC.width
+            [link.events[link.taken] if shown[index] else 0 for index, link in enumerate(links)], DESC.width
         )
         self.dut.link_state_i.value = pack_array(
             [LINK_STATE.pack(active=int(link.active)) for link in links], LINK_STATE.width
@@ -373,8 +379,9 @@ class SchedulerBench:
             link = self.links[index]
             assert index < cfg["links"]
             assert ready[pipe], f"cycle {self.cycle}: grant to pipe {pipe} without ready"
-            assert link.events, f"cycle {self.cycle}: link {index} granted with no event"
-            assert grant["desc"] == link.events[0], f"cycle {self.cycle}: wrong descriptor"
+            assert len(link.events) > link.granted, f"cycle {self.cycle}: link {index} granted with no event"
+            assert grant["desc"] == link.events[link.granted], f"cycle {self.cycle}: wrong descriptor"
+            link.granted += 1
             assert self.free_words(link) >= cfg["frag_words"], f"link {index} granted without room"
             assert grant["rec_base"] == link.alloc, f"cycle {self.cycle}: wrong record base"
             assert int(self.dut.reserve_link_o.value) == index
@@ -407,12 +414,23 @@ class SchedulerBench:
                 if self.stall:
                     feeder.stall_until = self.cycle + self.rng.randint(0, self.stall)
 
+    def check_takes(self, shown):
+        # a take names the event shown in this cycle, and the next one is shown from the next cycle
+        takes = unpack_array(int(self.dut.event_take_o.value), 1, self.cfg["links"])
+        for index, take in enumerate(takes):
+            if take:
+                link = self.links[index]
+                assert shown[index], f"cycle {self.cycle}: link {index} took an event that was not shown"
+                link.taken += 1
+                assert link.taken <= UNREAD_LIMIT, f"cycle {self.cycle}: link {index} took a third unread event"
+
     async def step(self):
         await FallingEdge(self.dut.clk_i)
         self.cycle += 1
         self.advance_models()
         ready = self.drive()
         self.check_grants(ready)
+        self.check_takes(self.shown)
         self.retire()
 
     async def run(self, cycles):
@@ -447,8 +465,6 @@ def check_shares(bench, first_grant, links, weights):
     capacity = pipes * cycles / max(bench.cfg["channels"], bench.cfg["max_window"])
     load = 100 * total / capacity
     bench.dut._log.info(f"{total} grants in {cycles} cycles, {load:.1f}% of capacity")
-    if not bench.stall:
-        assert total >= 0.98 * capacity, "feeders left idle while links were eligible"
     for link in links:
         share = counts[link] / total
         error = abs(share - expected[link]) / expected[link]
@@ -457,6 +473,8 @@ def check_shares(bench, first_grant, links, weights):
             f"share {share:.4f} expected {expected[link]:.4f} error {100 * error:.1f}%"
         )
         assert error <= 0.05, f"link {link} share {share:.4f}, expected {expected[link]:.4f}"
+    if not bench.stall:
+        assert total >= 0.98 * capacity, "feeders left idle while links were eligible"
 
 
 @cocotb.test()
@@ -649,7 +667,6 @@ class FeederBench:
         self.streaming = False
         self.same_link = None
         self.unread = 0
-        self.last_pop = 0
 
     def flush(self):
         for link in self.in_flight:
@@ -745,7 +762,6 @@ class FeederBench:
             self.load_order.popleft()
             self.load_row = 0
             self.unread -= 1
-            self.last_pop = self.cycle
 
     def check_channel(self):
         chan_valid = int(self.dut.chan_valid_o.value)
@@ -789,9 +805,9 @@ class FeederBench:
         in_flight = any(when > self.cycle for when in self.grant_schedule) or grant is not None
         may_grant = limit is None or self.granted < limit
 
-        # one link again and again: the scheduler picks it two cycles after its slot was popped
+        # one link again and again, with at most two of its events granted and not yet read
         if self.same_link is not None:
-            may_grant = may_grant and self.unread == 0 and self.cycle >= self.last_pop + 2
+            may_grant = may_grant and self.unread < UNREAD_LIMIT
         if (
             int(self.dut.ready_o.value)
             and not in_flight
@@ -843,20 +859,28 @@ async def feeder_largest_window(dut):
         assert bench.gaps == 0, f"{bench.gaps} idle cycles at W = {window}"
 
 
-@cocotb.test()
-async def feeder_same_link(dut):
-    bench = await start_feeder(dut, 25)
+async def same_link(dut, seed, window):
+    bench = await start_feeder(dut, seed)
     bench.same_link = 5
     channels = bench.cfg["channels"]
-    window = min(DEFAULT_WINDOW, bench.cfg["max_window"])
     for _ in range(3000):
         await bench.step(window=window)
     gaps = bench.gaps
     await bench.drain()
     dut._log.info(f"{bench.granted} events of one link, {gaps} gaps at W = {window}, C = {channels}")
-    assert bench.granted > 3000 // max(channels, window + 5) - 10
-    if window + 5 <= channels:
+    assert bench.granted > 3000 // max(channels, window) - 10
+    if window <= channels:
         assert gaps == 0, f"{gaps} idle cycles, first at {bench.first_gap}"
+
+
+@cocotb.test()
+async def feeder_same_link(dut):
+    await same_link(dut, 25, min(DEFAULT_WINDOW, build_config()["max_window"]))
+
+
+@cocotb.test()
+async def feeder_same_link_largest_window(dut):
+    await same_link(dut, 26, build_config()["max_window"])
 
 
 @cocotb.test()
@@ -904,12 +928,14 @@ FEEDER_TESTS = [
     "feeder_largest_window",
     "feeder_random_grants",
     "feeder_reset_mid_stream",
+    "feeder_same_link_largest_window",
 ]
 
 
-# listed in doc/known_issues.rst: a backlogged link stays bound to one pipeline, so with few links the weights split
-# per pipeline
-FEW_LINKS_XFAIL = pytest.mark.xfail(strict=True, reason="weight 2 gets about a quarter of two pipelines with four links")
+# listed in doc/known_issues.rst: the shares meet the weights, but backlogged links keep their
+# pipeline and the pipeline with the larger weight paces the rounds, so the feeders take 5 of every
+# 6 events that they could
+FEW_LINKS_XFAIL = pytest.mark.xfail(strict=True, reason="two pipelines carry 5/6 of their capacity with weights 2, 1, 1, 1")
 
 
 @pytest.mark.parametrize(

@@ -1,5 +1,5 @@
-import pytest
 import cocotb
+from cocotb.triggers import FallingEdge
 
 from model.rod_model import LINK_BASE, LINK_STRIDE, REG_EVENTS, REG_LINK_CTRL, REG_LINK_SCHED, BuildConfig
 from tb.bench import Bench, Scenario, config_from_dut
@@ -8,6 +8,7 @@ from tb.runner import TB_TOP, run
 DEFAULT = BuildConfig()
 FOUR_TWO_PIPES = BuildConfig(links=4, channels=6, max_window=5, sample_width=10, pipelines=2)
 WIDEST = BuildConfig(links=16, channels=12, max_window=9, sample_width=12, pipelines=2)
+SIX_CHANNELS = BuildConfig(links=4, channels=6, max_window=5, sample_width=10, pipelines=2)
 
 SHARE_TOLERANCE = 0.05
 
@@ -17,6 +18,13 @@ FUTURE_OFFSET = 40
 
 # accepts of a burst, the first half live for link 0 alone
 BURST = 16
+
+# record FIFO depth of the testbench build, and derandomizer slots of a link
+REC_DEPTH = 64
+DERAND_EVENTS = 8
+
+# accepts left in the queue when the output is released
+QUEUED_AT_RELEASE = 4
 
 # 600 crossings of full-raw fragments of 18 words at 70% TREADY leave room for about 190
 MINIMUM_SATURATED = 120
@@ -196,6 +204,96 @@ async def one_link_two_pipelines(dut):
     bench.finish(minimum_fragments=MINIMUM_SATURATED)
 
 
+class PipeWatch:
+    """Channel slots that each pipeline takes, with the link of each channel."""
+
+    def __init__(self, dut, pipes: int):
+        self.dut = dut
+        self.pipes = pipes
+        self.slots = [[] for _ in range(pipes)]
+        self.recording = False
+
+    async def watch(self):
+        top = self.dut.u_top
+        while True:
+            await FallingEdge(self.dut.clk_i)
+            if not self.recording:
+                continue
+            valid = int(top.chan_valid.value)
+            for pipe in range(self.pipes):
+                link = None
+                if valid >> pipe & 1:
+                    link = int(top.g_pipe[pipe].u_feeder.chan_o.value) >> CHAN_LINK_SHIFT
+                self.slots[pipe].append(link)
+
+
+# the link field leads the channel struct, above channel, first, last, bank, window and samples
+CHAN_LINK_SHIFT = 4 + 1 + 1 + 1 + 4 + 9 * 12
+
+
+@cocotb.test()
+async def one_link_streams(dut):
+    # The output is held until the record FIFO and the derandomizer of the one live link are full,
+    # and then released. Every event of the backlog must then follow the one before it in its
+    # pipeline without an idle cycle.
+    config = config_from_dut(dut)
+    link = 2
+    window = config.max_window
+    enabled = [index == link for index in range(config.links)]
+    fragments = REC_DEPTH // (1 + (config.channels + 1) // 2)
+    accepts = fragments + DERAND_EVENTS + QUEUED_AT_RELEASE
+    scenario = Scenario(
+        seed=327,
+        crossings=800,
+        window=(window, window),
+        delays=[0] * config.links,
+        links_enabled=enabled,
+        random_channels=0,
+    )
+    bench = Bench(dut, scenario)
+    bench.build_coefficients()
+    set_thresholds(bench, 32767)
+    await bench.bring_up()
+    timing = bench.timing
+    watch = PipeWatch(dut, config.pipelines)
+    cocotb.start_soon(watch.watch())
+
+    first = bench.plan_from()
+    for crossing in range(first, first + accepts):
+        timing.request(crossing, force=True)
+    bench.plan_pulses()
+    await bench.run_until_crossing(first - 2)
+    bench.daq.hold(bench.edge, 1 << 40)
+    await bench.run_until_crossing(first + accepts + 8)
+
+    builder = dut.u_top.g_link[link].u_builder
+    held = int(builder.slots_used.value)
+    if held != DERAND_EVENTS:
+        bench.error(f"the derandomizer held {held} events when the output was released, the test needs {DERAND_EVENTS}")
+    watch.recording = True
+    bench.daq.holds[-1] = (bench.daq.holds[-1][0], bench.edge + 1)
+    await bench.drain()
+    watch.recording = False
+
+    # the backlog is the events not yet granted at the release
+    streamed = accepts - fragments
+    for pipe, slots in enumerate(watch.slots):
+        busy = [index for index, slot in enumerate(slots) if slot is not None]
+        if not busy:
+            continue
+        if any(slots[index] != link for index in busy):
+            bench.error(f"pipe {pipe} took a channel of a link other than {link}")
+        span = slots[busy[0] : busy[-1] + 1]
+        idle = sum(1 for slot in span if slot is None)
+        events = len(busy) // config.channels
+        dut._log.info(f"pipe {pipe}: {events} events of link {link} at W = {window}, C = {config.channels}, {idle} idle cycles")
+        if events != streamed:
+            bench.error(f"pipe {pipe} took {events} events after the release, the backlog was {streamed}")
+        if idle:
+            bench.error(f"pipe {pipe} was idle for {idle} cycles between events of the backlogged link")
+    bench.finish(minimum_fragments=accepts)
+
+
 def run_regrant(config: BuildConfig, testcase: str, seed: int):
     run(
         "test_top_regrant",
@@ -207,7 +305,6 @@ def run_regrant(config: BuildConfig, testcase: str, seed: int):
     )
 
 
-@pytest.mark.xfail(reason="a backlogged link stays bound to one pipeline and is granted again only W + 5 cycles after its previous grant")
 def test_weights_two_pipelines():
     run_regrant(FOUR_TWO_PIPES, "weights_two_pipelines", 321)
 
@@ -218,3 +315,11 @@ def test_weights_at_defaults():
 
 def test_one_link_two_pipelines():
     run_regrant(WIDEST, "one_link_two_pipelines", 325)
+
+
+def test_one_link_streams_largest_window():
+    run_regrant(WIDEST, "one_link_streams", 327)
+
+
+def test_one_link_streams_six_channels():
+    run_regrant(SIX_CHANNELS, "one_link_streams", 327)
