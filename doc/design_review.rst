@@ -215,8 +215,8 @@ and the plan.
        and a feeder that it cannot use goes to the next eligible link.
      - ``test_top_health::test_scheduler_weights`` (one pipeline, passes),
        ``test_top_regrant::test_weights_at_defaults`` (passes),
-       ``test_top_regrant::test_weights_two_pipelines`` (fails, listed in the
-       known issues)
+       ``test_top_regrant::test_weights_two_pipelines`` (passes since the
+       change of row 24)
    * - 20
      - A link runs with D = 5, is disabled and drained, D is written to 2 and
        the link is enabled. The slots of three crossings are never rewritten,
@@ -239,3 +239,64 @@ and the plan.
      - ``make synth-unit-sch_out_arbiter`` (positive setup slack at the slow
        corner), ``test_top_order::test_short_packets_back_to_back``,
        ``test_output_unit`` (back-to-back packets)
+
+Re-grant while the previous event is read
+-----------------------------------------
+
+A link was granted again only W + 5 cycles after its previous grant, because
+the derandomizer showed a granted event until its feeder had read it. One
+backlogged link could not keep its pipeline busy when W + 5 > C, and with
+weights 2, 1, 1 and 1 on two pipelines the weight-2 link got 0.254 instead of
+0.40. The derandomizer now shows the next complete event from the cycle after
+a grant, and a link may hold a second grant on the feeder it is bound to while
+the first is still read. The change was worked through the cases below before
+it was taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - The record FIFO of a link has room for exactly one fragment. The link
+       is picked in cycle t and again in t + 2. Record room reaches the
+       scheduler three cycles after a reservation, so the second pick still
+       sees room for one fragment, and both fragments are reserved.
+     - high
+     - While a reservation of the link is on its way, the link needs room for
+       two fragments.
+     - Assertion in ``sch_out_buffer`` (no reservation past the FIFO depth),
+       the room check of ``test_scheduler_unit`` on every grant,
+       ``test_top_regrant::test_one_link_streams_*`` (record FIFO filled,
+       then released)
+   * - 23
+     - A link is picked in cycle t. The derandomizer registers the event it
+       shows, so in t + 1 it still shows the event just taken, and a second
+       pick in t + 1 would grant the same event twice.
+     - high
+     - A link sits out the cycle after its pick. Both candidates of the next
+       shown event come from flops, so the take only selects.
+     - Assertion in ``sch_scheduler`` (one event taken once),
+       ``test_builder_unit`` (descriptor of every taken event),
+       ``test_scheduler_unit`` (descriptor of every grant), formal proof of
+       the scheduler
+   * - 24
+     - Weights 2, 1, 1 and 1, C = 6, W = 5, two pipelines. A backlogged link
+       never leaves its pipeline, because its results drain for about 30
+       cycles and a round lasts about 15. With links 0 and 2 on p, the free
+       feeder q finds no link with credit and starts the next round, which
+       cuts the unspent credit of links 0 and 2. The shares come out as
+       0.36, 0.23, 0.23 and 0.18.
+     - medium
+     - While a round is open a free feeder is granted only to a link with
+       credit and otherwise stays idle. Borrowing from the next round is
+       removed, because in a burst of eight rounds one round of debt already
+       moves a share by more than 5%. With these weights the pipelines then
+       carry 5 of every 6 possible link events, which is listed in the known
+       issues.
+     - ``test_top_regrant::test_weights_two_pipelines``,
+       ``test_scheduler_unit`` (few links on two pipelines)

@@ -259,33 +259,53 @@ Scheduling
 Complete link events are handed to the pipelines by deficit round robin. At
 the start of each round every link receives credit equal to its weight in
 ``LINK_SCHED``, and every grant of a link event costs one credit, because
-every link event takes C channel cycles. A link that has a complete event and
-is active keeps at most one round of unspent credit into the next round. A
-link with no complete event, or one that is not active, loses its unspent
-credit, so an idle or quarantined link never banks credit. At most one link
-event is granted a cycle.
+every link event takes C channel cycles. A link that holds a complete event
+and is active keeps at most one round of unspent credit into the next round.
+A link that holds no complete event, or one that is not active, loses its
+unspent credit, so an idle or quarantined link never banks credit. A link
+holds an event from the cycle in which its derandomizer shows it complete
+until its feeder has read it. At most one link event is granted a cycle.
 
-A link can be granted when its derandomizer holds a complete event, its record
-FIFO has room for one fragment, and the feeder that took its previous event
-has read that event from the derandomizer. A link with an event in a feeder,
-or with channels between a feeder and its packer, is bound to that pipeline
-and is granted only to the same feeder. It can go to either feeder only when
-none of its events is left in a feeder or a pipeline. Each link's events
-therefore enter the pipelines in event order, a link is never in two
-pipelines at once, and two consecutive events of one link can follow each
-other through one feeder and one packer. Because the row read, the
-derandomizer update and the grant are registered, a link is granted again at
-the earliest W + 5 cycles after its previous grant.
+The derandomizer shows its oldest complete event that has not been granted.
+A grant takes that event, and from the next cycle on the derandomizer shows
+the event after it, while the feeder may still be reading the granted one.
+The feeder reads granted events in grant order. A link can be granted when
+all of the following hold:
 
-A round stays open while any link in it still has credit, including a link
-that waits for its own feeder. A free feeder that no link with credit can
-take goes to a link that can take it, and the event is charged to that link's
-next round, up to one round of debt. The round ends when no link in it has
-credit left, or when no link that the free feeder can take may borrow.
+* its derandomizer shows a complete event,
+* it was not granted in the previous cycle,
+* fewer than two of its granted events are still to be read by its feeder,
+* its record FIFO has room for one fragment besides every fragment already
+  granted.
 
-When every link is backlogged and the pipelines are the bottleneck, each
-link's share of the link events must be within 5% of its weight's share of
-the total weight, on one pipeline and on two.
+A link is therefore granted again two cycles after its previous grant at the
+earliest, and one backlogged link keeps its pipeline busy without an idle
+cycle between its events whenever W <= C.
+
+A link with an event in a feeder, or with channels between a feeder and its
+packer, is bound to that pipeline and is granted only to the same feeder. Its
+events therefore enter the pipelines in event order, a link is never in two
+pipelines at once, and the record FIFO of a link has one writer at a time.
+Record words are reserved at the grant, so in event order.
+
+A round stays open while a link that holds an event and has record room still
+has credit, including a link that waits for its own feeder. While the round
+is open a free feeder is granted only to a link with credit, and it stays
+idle when no such link can take it. The round ends when no link in it has
+credit left, and the next round starts with the next grant. A pipeline can
+therefore be idle while links bound to it hold events, when the weight bound
+to the other pipeline is larger. With weights 2, 1, 1 and 1 on four links and
+two pipelines that keep their links, the pipelines carry 5 of every 6
+possible link events.
+
+A link that shows a complete event that it can take, with record room,
+waits for at most 4 x S + 2 grants to other links, where S is the sum of the
+other links' weights (a weight of zero counts as one). Every grant of another
+link in that time spends that link's credit, and the waiting link has credit
+at the latest from the start of the next round. When every link is
+backlogged and the pipelines are the bottleneck, each link's share of the
+link events must be within 5% of its weight's share of the total weight, on
+one pipeline and on two.
 
 Reconstruction
 --------------

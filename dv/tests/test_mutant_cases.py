@@ -122,7 +122,7 @@ async def sched_blocked_link_keeps_credit(dut):
     heavy, light = 0, 1
     bench = SchedulerBench(dut, 19, weights)
 
-    # one pipeline and W + 5 below C, so both links can take every free feeder
+    # one pipeline, so both links can take every free feeder
     bench.window = 5
     for link in bench.links[2:]:
         link.saturated = False
@@ -141,8 +141,9 @@ async def sched_blocked_link_keeps_credit(dut):
     assert all(link == light for _, link, _ in bench.grants), "a link without record room was granted"
     assert len(bench.grants) > 20, f"only {len(bench.grants)} grants while the heavy link was held"
 
-    # The light link borrows every free feeder, so it has no credit at the release. The heavy link
-    # carried its weight from every round, and the round stays open until it has spent both rounds.
+    # Without record room the heavy link is out of the rounds, and the light link takes every
+    # free feeder. The heavy link carried its weight from every round, and once it is back the
+    # round stays open until it has spent both rounds.
     bench.links[heavy].hold_room = False
     bench.links[heavy].used = 0
     first = len(bench.grants)

@@ -390,8 +390,12 @@ async def isolation(dut):
 
 
 # runs and figures
+def full_run() -> bool:
+    return os.environ.get("TARGET_RUN") == "full"
+
+
 def accepts_for(kind: str) -> int:
-    return (FULL_ACCEPTS if os.environ.get("TARGET_RUN") == "full" else TEST_ACCEPTS)[kind]
+    return (FULL_ACCEPTS if full_run() else TEST_ACCEPTS)[kind]
 
 
 def measure(testcase: str, name: str, kind: str, extra: list | None = None) -> tuple[dict | None, str | None]:
@@ -473,9 +477,13 @@ def test_rate():
         )
     assert not problems, "; ".join(problems)
 
-    # a missed latency target is listed in doc/known_issues.rst and reported, not hidden
+    # The full run of make rate fails on a missed latency target. The short run of make test rests
+    # its 99.9th percentile on two accepts, so there a miss is reported as an expected failure,
+    # which doc/known_issues.rst lists.
     if result["latency"]["p99.9"] > LATENCY_LIMIT:
-        pytest.xfail(f"99.9th percentile latency {result['latency']['p99.9']} cycles, the target is {LATENCY_LIMIT}")
+        missed = f"99.9th percentile latency {result['latency']['p99.9']} cycles, the target is {LATENCY_LIMIT}"
+        assert not full_run(), missed
+        pytest.xfail(missed)
 
 
 def test_full_raw():
