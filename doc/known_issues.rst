@@ -11,39 +11,23 @@ feature is missing, and no data corruption or hang is known.
 
    * - Issue
      - Reason
-   * - Scheduler weights with few links on two pipelines
-       (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]``
-       and ``test_top_regrant::test_weights_two_pipelines``, failing, marked
-       expected to fail)
-     - A backlogged link stays bound to the pipeline that holds its events,
-       because it may change pipeline only when none of its events is left in
-       a feeder or a filter pipeline. A link is granted again only W + 5
-       cycles after its previous grant, so at C = 6 and W = 5 it takes at
-       most every other turn of its feeder. With weights 2, 1, 1 and 1 on two
-       pipelines the weight-2 link gets 0.254 at the top level against 0.40
-       (0.25 in the unit test). At C = 12 and W = 5 the same weights give
-       0.390 with M = 5 and 0.409 with M = 9, where a weight-1 link gets
-       0.184 (runs outside the committed tests). With four links on one
-       pipeline (0.400) and with sixteen links on two (0.1175 against
-       0.1176) the shares are within 5%. One design attempt was made. Meeting
-       the share needs a second outstanding grant per link on its own feeder,
-       with the builder showing its next complete event.
+   * - Pipeline use with few links on two pipelines
+       (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]``,
+       failing, marked expected to fail)
+     - A backlogged link keeps its pipeline until its last result has
+       reached the packer, which takes longer than a round when few links
+       share two pipelines. While a round is open a feeder is granted only to
+       links with credit, so the pipeline with the larger weight bound to it
+       paces the rounds. With weights 2, 1, 1 and 1 the shares meet the
+       weights, but the feeders take 5 of every 6 link events that they could
+       (83.4% against the test's 98%). Moving a link to the other pipeline
+       while its results drain would put it in two pipelines at once.
    * - Short rate run in ``make test`` (``test_top_targets::test_rate``,
        reported as expected to fail when the latency is above the target)
      - The short run measures 661 cycles at the 99.9th percentile over 1,009
        accepts, where that percentile is the second slowest accept. The full
-       run of ``make rate`` over 4,996 accepts measures 605 cycles and meets
-       the target.
-   * - Single-link streaming
-     - One backlogged link streams into its pipeline with no idle cycle only
-       when W + 5 <= C, because of the re-grant latency above. That holds at
-       the defaults (W = 7, C = 12).
-   * - Scheduler progress proof
-     - The SymbiYosys harness of the rewritten scheduler proves its safety
-       properties (one grant a cycle, a ready feeder, a complete event with
-       record room, no double grant of one slot, the bound-feeder rule, no
-       link in two pipelines, consistent counts). The earlier bound on the
-       wait of an eligible link was not carried over.
+       run of ``make rate`` over 4,996 accepts, which fails on a missed
+       target, measures 605 cycles and meets it.
    * - Layout of the reduced block not completed (``make pnr``)
      - At 4 links, 6 channels, W = 5 and one pipeline the block synthesizes
        to 301,380 cells, ten times what routes in an hour on the build

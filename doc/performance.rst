@@ -99,15 +99,17 @@ Results
 -------
 
 Each target is measured with one seed at the default build, and each of the
-two make targets takes about a quarter of an hour. Other builds and seeds are
-not measured.
+two make targets takes about a quarter of an hour on an idle machine. Other
+builds and seeds are not measured. Both targets fail when a target or an
+invariant is missed.
 
 Rate
 ~~~~
 
 ``make rate`` runs the rate test and the full-raw test, each with 5,000
 planned accepts. The latencies below are in cycles from the accept to the last
-word of its last fragment.
+word of its last fragment. They were measured again after a link was allowed
+a second grant on its own feeder, and every figure came out as before.
 
 ========================================  =======  =====  =====  =====  ======  =====
 Run                                       Accepts  Mean   50th   99th   99.9th  Max

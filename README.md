@@ -32,8 +32,9 @@ fixed-point optimal filtering, and sends one fragment per live link on a
   wait past the ring's reach, and detection of irregular strobes.
 - An eight-event derandomizer a link, per-link and combined busy.
 - Deficit round robin scheduling with per-link weights into two filter
-  pipelines. A link is granted again to its own feeder as soon as its rows
-  are read, so one link can stream into a pipeline.
+  pipelines. A link can hold a second grant on its own feeder while the first
+  event is still read, so one backlogged link streams into its pipeline
+  without an idle cycle when W <= C.
 - Optimal filtering as the reference documents describe it: amplitude and
   phase as weighted sums, reciprocal by table, interpolation and one
   Newton-Raphson step, quality factor, parabolic phase correction and
@@ -81,8 +82,8 @@ SymbiYosys, eqy, Python 3.11 and cocotb 2.1, and for the targets outside
 | `make formal` | SymbiYosys proofs, and their harnesses in Verilator on random inputs |
 | `make mutants` | the mutant table run against the test that must catch each mutant |
 | `make accuracy` | accuracy of the filter pipeline against the float64 model |
-| `make rate` | latency at a 1 MHz Poisson accept rate, 5,000 accepts, and full raw readout |
-| `make isolation` | latency and output shares with one bad, hot link and the output at 50% |
+| `make rate` | latency at a 1 MHz Poisson accept rate, 5,000 accepts, and full raw readout; fails on a missed target |
+| `make isolation` | latency and output shares with one bad, hot link and the output at 50%; fails on a missed target |
 | `make synth` | ASAP7 synthesis of the default build and setup timing at the slow corner |
 | `make synth-units` | each unit synthesized and timed alone at the default build |
 | `make pnr` | layout of the reduced build, `PNR_BUILD=output` for the output arbiter alone |
@@ -105,7 +106,7 @@ and `doc/coverage.rst`.
 | Full raw readout at 1 MHz | no loss | no loss, 99.9th percentile 1,788 cycles | `make rate` |
 | Other links' latency with one bad link, output at 50% | within 20% | within 0.5% | `make isolation` |
 | Output shares with one bad link | within 5% of equal | within 0.16% | `make isolation` |
-| Scheduler shares, weights 2, 1, 1, 1, four links | within 5% of the weights | 0.400 for weight 2 on one pipeline, 0.254 on two (missed) | `make test` |
+| Scheduler shares, weights 2, 1, 1, 1, four links | within 5% of the weights | weight 2: 0.400 on one pipeline, 0.391 on two; weight 1: 0.196 to 0.207 on two | `make test` |
 | Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +167.6 ps as synthesized, +1,404.6 ps after buffering high-fanout nets | `make synth` |
 | Cells, flops, macros and area, full size | | 727,883 cells, 69,732 flops, 148 macros, 189,051 um^2 | `make synth` |
 | Layout, reduced block | routed, no DRC, no negative slack at WC and BC | not completed, stopped in clock tree synthesis at 301,380 cells | `make pnr` |
