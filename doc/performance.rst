@@ -153,7 +153,8 @@ Isolation
 
 ``make isolation`` runs the baseline and the loaded run, each with 5,000
 planned accepts. Both runs issued 5,031 accepts, none held back by busy, so
-the two runs carry the same events.
+the two runs carry the same events. They were measured again after the change
+of the scheduler, and every figure came out as before.
 
 =========================================  ==============  =======================
 Figure                                     Baseline        Link 5 erroring and hot
