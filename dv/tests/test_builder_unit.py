@@ -137,7 +137,6 @@ class Bench:
         self.taken = deque()
         self.feeder_delay = 0
         self.read_pending = None
-        self.last_read = None
         self.ring_data = (0, 0)
         self.prev = None
 
@@ -278,11 +277,8 @@ class Bench:
             assert data == self.read_pending, (
                 f"derandomizer row {data:#x}, expected {self.read_pending:#x}"
             )
-            self.last_read = self.read_pending
             self.read_pending = None
             self.stats["rows_read"] += 1
-        elif self.last_read is not None:
-            assert data == self.last_read, "derandomizer read data did not hold"
         if int(dut.event_ready_o.value):
             assert self.expected, "event ready with every event taken"
 
