@@ -417,3 +417,25 @@ def test_word_layout():
     assert (record.words[2] >> 64) & 0xFFFFFF == 100 | (5 << 14) | (5 << 18) | (1 << 22)
     invalid = jtp_algo.invalid_record(0x123, 1)
     assert invalid.words == (0x123 | (1 << 13), 0, 0, 0)
+
+
+@pytest.mark.parametrize("links", [8, 16])
+def test_stuck_towers_equal_zeroed_towers(links):
+    # a masked tower and an unused link at full scale next to real deposits
+    middle = links // 2
+    grid = grids.jet_5x5(links, (middle, 5), scale=4)
+    grid[middle - 1][4] = 1023
+    grid = grids.stuck_column(grid, middle + 1)
+    settings = jtp_algo.BankSettings()
+    settings.mask[middle - 1][4] = True
+    used = [True] * links
+    used[middle + 1] = False
+    stuck = run(grid, settings, links=links, used=used)
+
+    zeroed = grids.copy(grid)
+    zeroed[middle - 1][4] = 0
+    zeroed[middle + 1] = [0] * ROWS
+    reference = run(zeroed, jtp_algo.BankSettings(), links=links, used=used)
+    assert stuck.words == reference.words
+    assert not any(jet.saturated for jet in stuck.all_jets)
+    assert stuck.total < 131071
