@@ -4,6 +4,7 @@ import random
 import numpy as np
 import pytest
 
+import jtp_directed
 import jtp_grids as grids
 from jtp.model import jtp_algo
 
@@ -439,3 +440,23 @@ def test_stuck_towers_equal_zeroed_towers(links):
     assert stuck.words == reference.words
     assert not any(jet.saturated for jet in stuck.all_jets)
     assert stuck.total < 131071
+
+
+def directed_rows(crossing):
+    rows = []
+    for link, column in enumerate(crossing.grid):
+        kind = crossing.faults.get(link)
+        rows.append(jtp_algo.Row(tuple(column), **({kind: True} if kind else {})))
+    return rows
+
+
+@pytest.mark.parametrize("links, top_k", [(16, 6), (8, 4), (16, 8), (8, 8), (16, 4)])
+def test_directed_cases_in_the_model(links, top_k):
+    for case in jtp_directed.all_cases(links, top_k):
+        used = [link not in case.quarantined and link not in case.disabled
+                for link in range(links)]
+        records = [check_against_second_model(directed_rows(crossing), used, case.settings,
+                                              links, top_k)
+                   for crossing in case.crossings]
+        for check in case.checks:
+            check(records)
