@@ -245,3 +245,14 @@ def all_cases(links, top_k):
         made = make(links, top_k)
         cases.extend(made if isinstance(made, tuple) else [made])
     return cases
+
+
+def case_names():
+    return [case.name for case in all_cases(16, 6)]
+
+
+def case_by_name(name, links, top_k):
+    for case in all_cases(links, top_k):
+        if case.name == name:
+            return case
+    raise KeyError(name)
