@@ -11,12 +11,15 @@ from cocotb_tools.check_results import get_results
 ROOT = Path(__file__).resolve().parents[2]
 TOP_FILE_LIST = ROOT / "rtl" / "sch_top.f"
 TB_TOP = ROOT / "dv" / "tb" / "sch_tb_top.sv"
+JTP_FILE_LIST = ROOT / "rtl" / "jtp" / "sch_jtp_top.f"
+JTP_TB_TOP = ROOT / "dv" / "jtp" / "tb" / "sch_jtp_tb_top.sv"
 WAIVERS = ROOT / "rtl" / "lint" / "verilator.vlt"
 SIM_ROOT = ROOT / "build" / "sim"
 COVERAGE_ROOT = ROOT / "build" / "coverage"
 COVER_POINTS = ROOT / "dv" / "coverage"
 COVERAGE_WAIVERS = COVER_POINTS / "waivers.vlt"
 PYTHON_PATH = [ROOT / "dv" / "tests", ROOT / "dv"]
+JTP_PYTHON_PATH = [ROOT / "dv" / "jtp" / "tests", ROOT / "dv"]
 
 BUILD_JOBS = 2
 
@@ -78,6 +81,7 @@ def run(
     waves: bool = False,
     ports_only: bool = False,
     run_name: str | None = None,
+    python_path: list[Path] | None = None,
 ) -> None:
     parameters = dict(parameters or {})
     sources = read_file_list(file_list) if file_list else []
@@ -136,7 +140,7 @@ def run(
 
     test_name = run_name or os.environ.get("PYTEST_CURRENT_TEST", test_module).split(" ")[0]
     run_dir = build_dir / re.sub(r"[^A-Za-z0-9_.-]+", "_", test_name)
-    python_path = [str(path) for path in PYTHON_PATH]
+    python_path = [str(path) for path in python_path or PYTHON_PATH]
     if os.environ.get("PYTHONPATH"):
         python_path.append(os.environ["PYTHONPATH"])
 

@@ -1,0 +1,235 @@
+from dataclasses import dataclass
+
+from jtp.model import jtp_algo
+from jtp.model.jtp_model import (
+    BANK_BASE,
+    CTRL_ENABLE,
+    CTRL_TOWERS,
+    LINK_BASE,
+    LINK_CTRL,
+    LINK_STATUS,
+    REG_ALIGN,
+    REG_CTRL,
+    REG_ORBIT,
+    REG_SWAP_BCID,
+    REG_SWAP_CTRL,
+    BuildConfig,
+    JtpModel,
+    signed,
+)
+
+ORBIT = 3564
+
+
+@dataclass
+class Transfer:
+    write: bool
+    address: int
+    data: int = 0
+    strobe: int = 0xF
+    error: bool = False
+
+
+class Script:
+    # drives the model alone: a strobe every period cycles, one frame a link in a chosen cycle
+
+    def __init__(self, links=16, top_k=6):
+        self.config = BuildConfig(links, top_k)
+        self.model = JtpModel(self.config)
+        self.cycle = 0
+        self.model.reset(0)
+        self.model.leave_reset(1)
+        self.cycle = 1
+        self.bcid = 100
+        self.index = 0
+        self.delays = [0] * links
+        self.drop = set()
+        self.offset = 3
+        self.pending = {}
+        self.writes = []
+
+    def frame(self, link, crossing_index):
+        data = 0
+        for r in range(12):
+            data |= ((link * 7 + r * 3 + crossing_index) % 50) << (10 * r)
+        return data | ((self.bcid_of(crossing_index)) & 0xFF) << 120
+
+    def bcid_of(self, index):
+        return (100 + index) % ORBIT
+
+    def run(self, cycles, strobe_every=8, accept_at=None):
+        accept_at = accept_at or {}
+        for _ in range(cycles):
+            self.cycle += 1
+            strobe = int(self.cycle % strobe_every == 0)
+            bcid = 0
+            if strobe:
+                self.index += 1
+                bcid = self.bcid_of(self.index)
+                for link in range(self.config.links):
+                    if (link, self.index - self.delays[link]) not in self.drop:
+                        self.pending.setdefault(self.cycle + self.offset, []).append((link, self.frame(link, self.index - self.delays[link]), 0))
+            frames = self.pending.pop(self.cycle, [])
+            accept = accept_at.pop(self.cycle, None)
+            write = self.writes.pop(0) if self.writes and self.writes[0][0] == self.cycle else None
+            self.model.step(
+                self.cycle, strobe, bcid, 0, int(accept is not None), accept if accept is not None else 0, 0, frames,
+                write[1] if write else None,
+            )
+            if write:
+                return_error = self.model.errors
+                assert not return_error, return_error
+
+    def write(self, address, data, error=False):
+        self.writes.append((self.cycle + 1, Transfer(True, address, data, 0xF, error)))
+        self.run(1)
+
+
+def enabled_script(align=4, links=16):
+    script = Script(links)
+    for link in range(links):
+        script.write(LINK_BASE + 0x40 * link + LINK_CTRL, 0x5)
+    if align != 4:
+        script.write(REG_ALIGN, align)
+    script.write(REG_CTRL, CTRL_ENABLE | CTRL_TOWERS)
+    return script
+
+
+def test_first_crossings_invalid_and_latency():
+    script = enabled_script()
+    script.run(8 * 20)
+    model = script.model
+    assert not model.errors, model.errors
+    records = model.records
+    assert len(records) >= 15
+    # the first A strobes after reset start crossings whose rows were never written
+    assert all(record.valid == (signed(record.crossing) >= 1) for record in records)
+    assert not records[0].valid
+    first_valid = [record for record in records if record.valid][0]
+    assert first_valid.crossing == 1
+    words = [cycle for cycle in range(first_valid.start, first_valid.start + 40) if cycle in model.rt_expected]
+    assert words == [] or words[0] == first_valid.start + 24
+
+
+def test_rt_words_at_latency():
+    script = enabled_script()
+    script.run(8 * 10)
+    model = script.model
+    start = [record for record in model.in_flight if record.valid]
+    assert start
+    record = start[0]
+    for offset in range(4):
+        first, word = model.rt_expected[record.start + 24 + offset]
+        assert first == (offset == 0)
+        assert word == record.record.words[offset]
+
+
+def test_cut_crossing_is_invalid():
+    script = enabled_script()
+    script.run(8 * 10 - (script.cycle % 8))
+    model = script.model
+    # a strobe three cycles after the last one cuts the crossing it started
+    last = model.current
+    assert last is not None and last.valid
+    script.model.step(script.cycle + 3, 1, script.bcid_of(script.index + 1), 0, 0, 0, 0, [])
+    assert last.cut and not last.valid
+    assert all(cycle not in model.rt_expected for cycle in range(last.start + 24, last.start + 27))
+    assert model.counters["timing_errors"].exact() == 1
+
+
+def test_error_score_quarantine_and_rejoin():
+    script = enabled_script()
+    link = 5
+    script.write(LINK_BASE + 0x40 * link + 0x04, 0x10 | 0x20 << 16)
+    script.write(LINK_BASE + 0x40 * link + 0x08, 0x40 | 4 << 16)
+    base = script.index
+    for index in range(base + 1, base + 3):
+        script.drop.add((link, index))
+    script.run(8 * 6)
+    state = script.model.links[link]
+    assert state.quarantined and state.cause_score
+    assert script.model.link_counters[link]["quarantines"].exact() == 1
+    script.run(8 * 6)
+    assert not state.quarantined and not state.cause_score
+    assert state.score == 0
+    # the link joins at the first crossing of the clean run
+    assert state.first == (base + 3) % 65536 or state.first == base + 3
+    script.run(8 * 8)
+    assert not state.joining and state.used
+
+
+def test_refusals():
+    script = enabled_script()
+    model = script.model
+    assert model.predict_error(True, REG_ALIGN, 5, 0xF)
+    assert model.predict_error(True, REG_ORBIT, 15, 0xF)
+    assert not model.predict_error(True, REG_ORBIT, 16, 0xF)
+    assert model.predict_error(True, BANK_BASE, 1, 0xF)
+    assert not model.predict_error(True, BANK_BASE + 0x80, 1, 0xF)
+    assert model.predict_error(True, BANK_BASE + 0x80, 1, 0x7)
+    assert model.predict_error(True, BANK_BASE + 0x0C, 1, 0xF)
+    assert model.predict_error(False, 0x02C, 0, 0)
+    assert model.predict_error(True, LINK_BASE + LINK_STATUS, 0, 0xF)
+    # the delay of an active link
+    assert model.predict_error(True, LINK_BASE + LINK_CTRL, 0x105, 0xF)
+    assert not model.predict_error(True, LINK_BASE + LINK_CTRL, 0x007, 0xF)
+    # delay of A or more with the enable set
+    script.write(REG_CTRL, 0)
+    assert model.predict_error(True, LINK_BASE + LINK_CTRL, 0x405, 0xF)
+    script.write(LINK_BASE + LINK_CTRL, 0x4)
+    assert not model.predict_error(True, LINK_BASE + LINK_CTRL, 0x404, 0xF)
+    assert model.predict_error(True, REG_ALIGN, 0, 0xF)
+
+
+def test_swap_and_bank_drain():
+    script = enabled_script()
+    model = script.model
+    script.run(8 * 8)
+    target = (model.bcid + 3 - model.align) % ORBIT
+    script.write(REG_SWAP_BCID, target)
+    script.write(REG_SWAP_CTRL, 1)
+    assert model.armed
+    assert model.predict_error(True, BANK_BASE + 0x80, 1, 0xF)
+    script.run(8 * 4)
+    assert model.active_bank == 1 and not model.armed
+    swap = model.swap_cycle
+    assert [record.bank for record in model.records + model.in_flight if record.bcid == target] == [1]
+    assert not model.bank_writable(0, swap + 31)
+    assert model.bank_writable(0, swap + 32)
+
+
+def test_accept_expiry_rules():
+    script = enabled_script()
+    model = script.model
+    script.run(8 * 30)
+    bcid = model.bcid
+    # dist 504 or more is expired at once, and so is a crossing before the first processed one
+    script.run(1, accept_at={script.cycle + 1: (bcid - 504) % ORBIT})
+    script.run(1, accept_at={script.cycle + 1: (bcid - 503) % ORBIT})
+    script.run(1, accept_at={script.cycle + 1: (bcid - 40) % ORBIT})
+    script.run(1, accept_at={script.cycle + 1: (bcid - 1) % ORBIT})
+    entries = model.entries
+    assert entries[0].certain_expiry
+    assert entries[1].certain_expiry
+    assert entries[2].certain_expiry
+    assert not entries[3].certain_expiry and entries[3].expired_cycle is None
+    script.run(8 * 8)
+    assert entries[3].record_cycle is not None
+    # the disable expires entries whose processing has not started
+    script.run(1, accept_at={script.cycle + 1: model.bcid})
+    script.write(REG_CTRL, 0)
+    assert entries[4].certain_expiry
+
+
+def test_missing_row_zeroes_link_in_record():
+    script = enabled_script()
+    script.run(8 * 10)
+    target = script.index + 1
+    script.drop.add((3, target))
+    script.run(8 * 8)
+    model = script.model
+    matches = [record for record in model.records if record.crossing == target and record.valid]
+    assert matches
+    assert matches[0].record.zeroed_links == 1 << 3
+    assert matches[0].rows[3].missing
+    assert jtp_algo.decode_record(matches[0].record.words).zeroed_links == 1 << 3

@@ -1,0 +1,107 @@
+import cocotb
+import pytest
+
+from jtp.model.jtp_model import CTRL_ENABLE, CTRL_TOWERS, REG_CTRL, REG_STICKY
+from jtp.tb.bench import JtpBench, Scenario
+from jtp_top import DEFAULT, run_jtp
+
+
+@cocotb.test()
+async def adjacent_crossings(dut):
+    # accepts on runs of adjacent crossings, two accepts for one crossing, and accepts for the
+    # crossing still open or not yet processed
+    bench = JtpBench(dut, Scenario(seed=31, ready_probability=0.8, honor_busy=True))
+    await bench.bring_up()
+    timing = bench.timing
+    align = bench.model.align
+    crossing = bench.plan_from(4)
+    for run in range(6):
+        for index in range(4):
+            timing.request(crossing + index, crossing - 10 + index)
+        crossing += 12
+    for index in range(4):
+        timing.request(crossing + index, crossing - 6)
+    crossing += 12
+    for dist in range(0, align + 2):
+        timing.request(crossing, crossing - dist)
+        crossing += 3
+    await bench.run_until_crossing(crossing + 30)
+    await bench.drain()
+    await bench.check_counters()
+    bench.finish(minimum_fragments=30)
+
+
+@cocotb.test()
+async def first_processed(dut):
+    # accepts in the first crossings after reset and after an enable, for crossings before and
+    # after the first processed one; those before it expire at once
+    bench = JtpBench(dut, Scenario(seed=33, towers=False))
+    timing = bench.timing
+    await bench.start()
+    timing.start(12)
+    await bench.wait_until(lambda: not bench.in_reset, 64, "the end of reset")
+    align = bench.model.align
+    for crossing in range(0, 3 * align + 6):
+        timing.request(crossing, crossing - bench.rng.randrange(0, 2 * align + 2), force=True)
+    await bench.write(REG_CTRL, CTRL_ENABLE)
+    await bench.configure_links()
+    await bench.run_until_crossing(3 * align + 10)
+
+    # disable, then enable again with accepts for crossings around the new first one
+    await bench.write(REG_CTRL, 0)
+    await bench.wait_cycles(80)
+    start = timing.crossing + 1
+    for crossing in range(start, start + 3 * align):
+        timing.request(crossing, crossing - bench.rng.randrange(0, 2 * align + 2), force=True)
+    await bench.write(REG_CTRL, CTRL_ENABLE)
+    await bench.run_until_crossing(start + 3 * align + 10)
+
+    # queued accepts whose processing has not started expire when the enable clears
+    start = timing.crossing + 2
+    for index in range(3):
+        timing.request(start + index, start + index, offset=0)
+    await bench.run_until_crossing(start + 3)
+    await bench.write(REG_CTRL, 0)
+    await bench.wait_cycles(40)
+    await bench.write(REG_CTRL, CTRL_ENABLE)
+    await bench.run_until_crossing(timing.crossing + 20)
+    await bench.drain()
+    await bench.check_counters()
+    expired = sum(1 for entry in bench.model.entries + bench.model.old_entries if entry.outcome == "expired")
+    if not expired:
+        bench.error("no accept expired although some named crossings before the first processed one")
+    bench.finish(minimum_fragments=20)
+
+
+@cocotb.test()
+async def full_queue(dut):
+    # the trigger ignores busy while TREADY is low: accepts past the sixteenth are dropped, and
+    # the next queued accept carries the flag; an event ID jump is flagged too
+    bench = JtpBench(dut, Scenario(seed=35, honor_busy=False))
+    await bench.bring_up()
+    timing = bench.timing
+    start = bench.plan_from(4)
+    bench.sink.hold(bench.cycle, bench.cycle + 8 * 70)
+    for index in range(3):
+        timing.request(start + 10 * index, start + 10 * index - 5)
+    start += 30
+    for index in range(22):
+        timing.request(start + index, start + index - 5)
+    timing.request(start + 23, start + 18, evid=0x123456)
+    await bench.run_until_crossing(start + 26)
+    await bench.read(REG_STICKY)
+    await bench.check_counters()
+    start = timing.crossing + 20
+    timing.request(start, start - 3)
+    timing.request(start + 1, start - 2, evid=0xABCDEF)
+    await bench.run_until_crossing(start + 10)
+    await bench.drain()
+    await bench.check_counters()
+    await bench.write(REG_STICKY, 0x7)
+    await bench.read(REG_STICKY)
+    bench.finish(minimum_fragments=18)
+
+
+@pytest.mark.parametrize("testcase", ["adjacent_crossings", "first_processed", "full_queue"])
+def test_accepts(testcase):
+    run_jtp("test_jtp_top_accepts", testcase, DEFAULT)

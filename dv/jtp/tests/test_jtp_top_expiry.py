@@ -1,0 +1,51 @@
+import cocotb
+import pytest
+
+from jtp.tb.bench import JtpBench, Scenario
+from jtp_top import DEFAULT, FULL, run_jtp
+
+REACH = 512
+
+# three fragments with towers fill the output FIFO, so the fourth accept waits for room
+FILLING = 3
+
+
+async def hold_until_age(bench: JtpBench, age: int, phase: int):
+    # TREADY low until the waiting accept's crossing is age crossings old, phase cycles after
+    # the strobe that makes it so
+    timing = bench.timing
+    start = timing.crossing + 2
+    for index in range(FILLING + 1):
+        timing.request(start + index, start + index - 1, offset=2)
+    head = start + FILLING - 1
+    release_crossing = head + age
+    bench.sink.hold(bench.cycle, 1 << 40)
+    await bench.run_until_crossing(release_crossing)
+    await bench.wait_cycles(phase)
+    bench.sink.holds = []
+    await bench.wait_cycles(8 * 12)
+
+
+@cocotb.test()
+async def expiry_ages(dut):
+    # the head accept waits for FIFO room at every age from the reach less ten to the reach;
+    # each fragment is whole and equal to the model or a header with the expired flag
+    bench = JtpBench(dut, Scenario(seed=41, honor_busy=False, towers=True))
+    await bench.bring_up()
+    ages = range(REACH - 10, REACH + 1) if FULL else (REACH - 10, REACH - 9, REACH - 8, REACH - 7, REACH)
+    for age in ages:
+        await hold_until_age(bench, age, bench.rng.randrange(8))
+    phases = range(8) if FULL else (0, 3, 7)
+    for phase in phases:
+        await hold_until_age(bench, REACH - 8, phase)
+    await bench.drain()
+    await bench.check_counters()
+    outcomes = [entry.outcome for entry in bench.model.entries]
+    bench.dut._log.info(f"outcomes {outcomes}")
+    if "expired" not in outcomes or "full" not in outcomes:
+        bench.error("the ages did not give both whole and expired fragments")
+    bench.finish(minimum_fragments=len(outcomes))
+
+
+def test_expiry_ages():
+    run_jtp("test_jtp_top_expiry", "expiry_ages", DEFAULT)
