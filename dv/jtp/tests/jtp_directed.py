@@ -234,9 +234,96 @@ def link_faults(links, top_k):
     return DirectedCase("link_faults", bank(cluster_seed=5), crossings)
 
 
+def boundary_ties(links, top_k):
+    # equal neighbours across column pairs and 2x2 blocks, at every parity of column and row
+    grid_list = []
+    for centre in ((5, 4), (6, 5), (links - 4, 7), (links // 2, 8)):
+        for direction in ("west", "north", "west_north", "east_north"):
+            grid_list.append(grids.equal_neighbours(links, centre, direction, value=60))
+    # equal 3x3 sums on the two sides of a pair boundary
+    sums = grids.empty(links)
+    sums[4][5] = 30
+    sums[6][5] = 30
+    sums[4][8] = 25
+    sums[6][9] = 25
+    grid_list.append(sums)
+    return DirectedCase("boundary_ties", bank(), plain(grid_list))
+
+
+def equal_energies(links, top_k):
+    # many candidates of one energy, so the rank follows the position order alone
+    flat_peaks = grids.all_core_over(links, 100, 300)
+    for c in range(links):
+        for r in range(grids.ROWS):
+            if flat_peaks[c][r] != 100:
+                flat_peaks[c][r] = 300
+    rising = grids.empty(links)
+    falling = grids.empty(links)
+    for c in range(2, links - 2, 2):
+        for r in (2, 5, 8):
+            rising[c][r] = 50 + 10 * c
+            falling[c][r] = 300 - 10 * c
+    spaced = grids.empty(links)
+    for c in range(2, links - 2, 3):
+        for r in range(2, grids.ROWS - 2, 3):
+            spaced[c][r] = 77
+    return DirectedCase("equal_energies", bank(), plain([flat_peaks, rising, falling, spaced]))
+
+
+def seeds_at_edges(links, top_k):
+    c, r = middle(links)
+    exact = grids.empty(links)
+    exact[c][r] = 200
+    exact[c - 3][r] = 199
+    exact[c + 3][r + 3] = 1022
+    saturated = grids.saturated_towers(links, [(c, r)])
+    settings = bank(cluster_seed=200, jet_seed=200)
+    full = bank(cluster_seed=1023, jet_seed=32767)
+    return (DirectedCase("seeds_at_edges", settings, plain([exact, saturated])),
+            DirectedCase("seeds_at_full_scale", full, plain([exact, saturated])))
+
+
+def large_isolation(links, top_k):
+    # the largest 3x3 sum that keeps its centre a maximum, and its ring exactly at the cut
+    c, r = middle(links)
+
+    def cluster(ring_total):
+        grid = grids.isolation_ring(links, (c, r), 1022, ring_total)
+        for dc in (-1, 0, 1):
+            for dr in (-1, 0, 1):
+                if (dc, dr) != (0, 0):
+                    grid[c + dc][r + dr] = 1021
+        return grid
+
+    s3 = 1022 + 8 * 1021
+    fraction = bank(cluster_seed=1000, iso_fraction=16, cluster_iso_only=[True] * 8)
+    offset = bank(cluster_seed=1000, iso_offset=s3, cluster_iso_only=[True] * 8)
+    full = bank(cluster_seed=1000, iso_fraction=255, iso_offset=16383,
+                cluster_iso_only=[True] * 8)
+    return (DirectedCase("large_isolation_fraction", fraction,
+                         plain([cluster(s3), cluster(s3 + 1)])),
+            DirectedCase("large_isolation_offset", offset, plain([cluster(s3), cluster(s3 + 1)])),
+            DirectedCase("large_isolation_full", full, plain([cluster(16 * 1022)])))
+
+
+def multiplicity_edges(links, top_k):
+    # six, seven and eight clusters over the threshold, the rest under it
+    grid_list = []
+    spots = [(c, r) for c in range(2, links - 2, 2) for r in (2, 6)]
+    for count in (6, 7, 8):
+        grid = grids.empty(links)
+        for index, (c, r) in enumerate(spots):
+            grid[c][r] = 500 if index < count else 100
+        grid_list.append(grid)
+    settings = bank(cluster_threshold=[500, 501, 0, 101, 100, 499, 16383, 1],
+                    jet_threshold=[500, 501, 0, 101, 100, 499, 32767, 1])
+    return DirectedCase("multiplicity_edges", settings, plain(grid_list))
+
+
 CASES = [isolated_deposits, jets_5x5, equal_neighbours, flat_fields, saturated_towers,
          all_core_over, environment, masked_towers, stuck_next_to_deposits, noise_cuts,
-         isolation_edges, isolation_offset, thresholds_isolated_only, link_faults]
+         isolation_edges, isolation_offset, thresholds_isolated_only, link_faults, boundary_ties,
+         equal_energies, seeds_at_edges, large_isolation, multiplicity_edges]
 
 
 def all_cases(links, top_k):
