@@ -169,6 +169,17 @@ def stuck_next_to_deposits(links, top_k):
                         quarantined=(c + 2,))
 
 
+def disabled_link(links, top_k):
+    # a link whose enable is cleared, sending full scale beside a jet
+    c, r = middle(links)
+    grid_list = []
+    for scale in (2, 7):
+        grid = grids.jet_5x5(links, (c, r), scale=scale)
+        grid_list.append(grids.stuck_column(grid, c - 2))
+    return DirectedCase("disabled_link", bank(cluster_seed=5, jet_seed=10), plain(grid_list),
+                        disabled=(c - 2,))
+
+
 def noise_cuts(links, top_k):
     c, r = middle(links)
     settings = bank()
@@ -320,10 +331,41 @@ def multiplicity_edges(links, top_k):
     return DirectedCase("multiplicity_edges", settings, plain(grid_list))
 
 
+def random_settings(rng, links):
+    settings = bank(cluster_seed=rng.choice([0, 1, 3, 20]), jet_seed=rng.choice([0, 1, 10, 60]),
+                    iso_fraction=rng.randrange(0, 40), iso_offset=rng.randrange(0, 60))
+    settings.jet_threshold = [rng.randrange(0, 400) for _ in range(8)]
+    settings.cluster_threshold = [rng.randrange(0, 200) for _ in range(8)]
+    settings.cluster_iso_only = [rng.random() < 0.5 for _ in range(8)]
+    for link in range(links):
+        for row in range(ROWS):
+            settings.noise_cut[link][row] = rng.choice([0, 0, 0, 1, 2, 40])
+            settings.mask[link][row] = rng.random() < 0.05
+    return settings
+
+
+def random_ties(links, top_k):
+    # few distinct values, so equal towers and equal sums meet in every direction
+    rng = grids.seeded(23)
+    grid_list = [grids.tie_grid(rng, links, levels) for levels in
+                 [(0, 1), (0, 1, 2, 3), (0, 0, 0, 5), (1022, 1023), (0, 1023)] * 4]
+    return DirectedCase("random_ties", random_settings(rng, links), plain(grid_list))
+
+
+def random_dense(links, top_k):
+    rng = grids.seeded(29)
+    grid_list = [grids.random_grid(rng, links, occupancy=rng.random(),
+                                   maximum=rng.choice([30, 300, 1023]),
+                                   saturation=rng.choice([0.0, 0.0, 0.02]))
+                 for _ in range(20)]
+    return DirectedCase("random_dense", random_settings(rng, links), plain(grid_list))
+
+
 CASES = [isolated_deposits, jets_5x5, equal_neighbours, flat_fields, saturated_towers,
-         all_core_over, environment, masked_towers, stuck_next_to_deposits, noise_cuts,
+         all_core_over, environment, masked_towers, stuck_next_to_deposits, disabled_link, noise_cuts,
          isolation_edges, isolation_offset, thresholds_isolated_only, link_faults, boundary_ties,
-         equal_energies, seeds_at_edges, large_isolation, multiplicity_edges]
+         equal_energies, seeds_at_edges, large_isolation, multiplicity_edges, random_ties,
+         random_dense]
 
 
 def all_cases(links, top_k):

@@ -3,7 +3,7 @@ import pytest
 
 import jtp_directed
 from jtp.model import jtp_algo
-from jtp.model.jtp_model import LINK_CTRL
+from jtp.model.jtp_model import LINK_CTRL, BuildConfig
 from jtp.tb.bench import JtpBench, Scenario, config_from_dut
 from jtp_top import DEFAULT, LINKS_8, TOP_K_4, TOP_K_8, run_jtp
 
@@ -14,6 +14,9 @@ FAULTS = {
     "missing": "drop",
     "second_frame": "double",
 }
+
+# the shipped build of eight links
+LINKS_8_K_4 = BuildConfig(8, 4)
 
 # quiet crossings between two cases, so a case's records never meet the next case's settings
 GAP = 12
@@ -29,13 +32,10 @@ def expected_rows(crossing):
 
 class CasePlan:
 
-    def __init__(self, case, first):
+    def __init__(self, case, first, out_of_use):
         self.case = case
         self.first = first
-
-    @property
-    def last(self):
-        return self.first + len(self.case.crossings) - 1
+        self.out_of_use = set(out_of_use)
 
 
 async def load_case(bench: JtpBench, case, first_case: bool):
@@ -68,8 +68,7 @@ def check_case(bench: JtpBench, plan: CasePlan):
     seen = {}
     for _, words in bench.rt.records:
         seen.setdefault(words[0] & 0xFFF, []).append(tuple(words))
-    used = [link not in case.quarantined and link not in case.disabled
-            for link in range(config.links)]
+    used = [link not in plan.out_of_use for link in range(config.links)]
     records = []
     for index, crossing in enumerate(case.crossings):
         target = plan.first + index
@@ -105,8 +104,10 @@ async def run_cases(dut, names):
     await bench.bring_up()
 
     plans = []
+    out_of_use = set()
     for position, name in enumerate(names):
         case = jtp_directed.case_by_name(name, config.links, config.top_k)
+        out_of_use |= set(case.quarantined) | set(case.disabled)
         await load_case(bench, case, position == 0)
         first = bench.plan_from(bench.model.align + 4)
         seconds = {first + index for index, crossing in enumerate(case.crossings)
@@ -117,7 +118,7 @@ async def run_cases(dut, names):
             bench.links.placement = lambda link, crossing, placement=placement, seconds=seconds: (
                 0 if crossing in seconds else placement(link, crossing))
         plan_case(bench, case, first)
-        plans.append(CasePlan(case, first))
+        plans.append(CasePlan(case, first, out_of_use))
         await bench.run_until_crossing(first + len(case.crossings) + bench.model.align + GAP)
 
     await bench.drain()
@@ -141,8 +142,9 @@ for _name in CASE_NAMES:
 
 @cocotb.test()
 async def all_cases(dut):
-    # the quarantined link stays out to the end, so its case runs last
-    names = sorted(CASE_NAMES, key=lambda name: name == "stuck_next_to_deposits")
+    # the quarantined and disabled links stay out to the end, so their cases run last
+    last = ("disabled_link", "stuck_next_to_deposits")
+    names = sorted(CASE_NAMES, key=lambda name: last.index(name) + 1 if name in last else 0)
     await run_cases(dut, names)
 
 
@@ -151,7 +153,7 @@ def test_processing(testcase):
     run_jtp("test_jtp_top_processing", testcase, DEFAULT)
 
 
-@pytest.mark.parametrize("config", [LINKS_8, TOP_K_4, TOP_K_8],
+@pytest.mark.parametrize("config", [LINKS_8_K_4, LINKS_8, TOP_K_4, TOP_K_8],
                          ids=lambda config: f"links{config.links}_k{config.top_k}")
 def test_processing_builds(config):
     run_jtp("test_jtp_top_processing", "all_cases", config)
