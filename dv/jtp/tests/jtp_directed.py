@@ -21,6 +21,7 @@ class DirectedCase:
     crossings: list
     quarantined: tuple = ()
     disabled: tuple = ()
+    flooded: tuple = ()
     checks: list = field(default_factory=list)
 
 
@@ -167,6 +168,17 @@ def stuck_next_to_deposits(links, top_k):
         grid_list.append(grid)
     return DirectedCase("stuck_next_to_deposits", settings, plain(grid_list),
                         quarantined=(c + 2,))
+
+
+def flooded_link(links, top_k):
+    # a link quarantined by its error score, then sending clean frames at full scale
+    c, r = middle(links)
+    settings = bank(cluster_seed=5, jet_seed=10)
+    grid_list = []
+    for scale in (3, 8):
+        grid = grids.jet_5x5(links, (c, r), scale=scale)
+        grid_list.append(grids.stuck_column(grid, c + 1))
+    return DirectedCase("flooded_link", settings, plain(grid_list), flooded=(c + 1,))
 
 
 def disabled_link(links, top_k):
@@ -362,7 +374,7 @@ def random_dense(links, top_k):
 
 
 CASES = [isolated_deposits, jets_5x5, equal_neighbours, flat_fields, saturated_towers,
-         all_core_over, environment, masked_towers, stuck_next_to_deposits, disabled_link, noise_cuts,
+         all_core_over, environment, masked_towers, stuck_next_to_deposits, flooded_link, disabled_link, noise_cuts,
          isolation_edges, isolation_offset, thresholds_isolated_only, link_faults, boundary_ties,
          equal_energies, seeds_at_edges, large_isolation, multiplicity_edges, random_ties,
          random_dense]

@@ -48,8 +48,8 @@ def place(grid, deposits):
     return grid
 
 
+# single towers three or more positions apart, each well inside the core
 def isolated_deposits(links, values=(40, 75, 120, 300)):
-    """Single towers three or more positions apart, each well inside the core."""
     grid = empty(links)
     spots = [(c, r) for c in range(3, links - 3, 4) for r in (3, 7)]
     for index, (c, r) in enumerate(spots):
@@ -82,8 +82,8 @@ def add_jet(grid, centre, profile=JET_PROFILE, scale=1):
     return grid
 
 
+# two equal towers side by side, of which the first in position order must win
 def equal_neighbours(links, centre, direction, value=80):
-    """Two equal towers side by side; the one that comes first in position order must win."""
     dc, dr = DIRECTIONS[direction]
     grid = empty(links)
     c, r = centre
@@ -92,8 +92,8 @@ def equal_neighbours(links, centre, direction, value=80):
     return grid
 
 
+# a tower with all eight neighbours equal to it
 def equal_ring(links, centre, value=80):
-    """A tower with all eight neighbours equal to it."""
     grid = empty(links)
     c0, r0 = centre
     for dc in (-1, 0, 1):
@@ -122,9 +122,9 @@ def saturated_towers(links, positions, background=0):
     return grid
 
 
+# every core tower at least `low`, with peaks on a 2x2 lattice so every core block holds a
+# cluster and a jet
 def all_core_over(links, low=200, high=400):
-    """Every core tower at least `low`, with peaks on a 2x2 lattice so every core block holds
-    a cluster and a jet."""
     grid = empty(links)
     for c in range(links):
         for r in range(ROWS):
@@ -133,8 +133,8 @@ def all_core_over(links, low=200, high=400):
     return grid
 
 
+# deposits on each of the environment rows and columns only
 def environment_deposits(links, value=150):
-    """Deposits on each of the environment rows and columns only."""
     grid = empty(links)
     middle_column = links // 2
     for r in (0, 1, ROWS - 2, ROWS - 1):
@@ -146,8 +146,8 @@ def environment_deposits(links, value=150):
     return grid
 
 
+# an environment tower next to a smaller core tower, so the core tower must lose
 def environment_next_to_core(links, value=150, core_value=100):
-    """An environment tower next to a smaller core tower, so the core tower must lose."""
     grid = empty(links)
     grid[1][5] = value
     grid[2][5] = core_value
@@ -178,8 +178,8 @@ def random_grid(rng, links, occupancy=0.3, maximum=TOWER_FULL, saturation=0.0):
     return grid
 
 
+# few distinct values, so equal neighbours and equal sums are everywhere
 def tie_grid(rng, links, levels=(0, 1, 2, 3)):
-    """Few distinct values, so equal neighbours and equal sums are everywhere."""
     return [[rng.choice(levels) for _ in range(ROWS)] for _ in range(links)]
 
 
@@ -192,9 +192,9 @@ def random_deposits(rng, links, count, low=20, high=400):
     return grid
 
 
+# a tower with `ring_total` spread over the outer ring of its 5x5 window, so the isolation sum
+# S5 - S3 is exactly `ring_total`
 def isolation_ring(links, centre, tower, ring_total, ring_count=16):
-    """A tower with `ring_total` spread over the outer ring of its 5x5 window, so the
-    isolation sum S5 - S3 is exactly `ring_total`."""
     c0, r0 = centre
     grid = empty(links)
     grid[c0][r0] = tower

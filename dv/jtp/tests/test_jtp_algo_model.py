@@ -26,8 +26,8 @@ def prepare_arrays(raw, status_errored, used, settings, links):
     return towers, saturated, zeroed, inactive
 
 
+# sum over (2 half + 1)^2 boxes by a summed-area table, valid centres only
 def box_sums(values, half):
-    """Sum over (2 half + 1)^2 boxes by a summed-area table, valid centres only."""
     table = np.zeros((values.shape[0] + 1, values.shape[1] + 1), dtype=np.int64)
     table[1:, 1:] = values.astype(np.int64).cumsum(0).cumsum(1)
     size = 2 * half + 1
@@ -37,8 +37,8 @@ def box_sums(values, half):
     return full
 
 
+# local maxima under the key (value, earlier position), which is a strict total order
 def strict_maxima(values, links):
-    """Local maxima under the key (value, earlier position), which is a strict total order."""
     order = np.arange(links)[:, None] * ROWS + np.arange(ROWS)[None, :]
     key = values.astype(np.int64) * 1000 - order
     result = np.zeros(values.shape, dtype=bool)
@@ -453,8 +453,8 @@ def directed_rows(crossing):
 @pytest.mark.parametrize("links, top_k", [(16, 6), (8, 4), (16, 8), (8, 8), (16, 4)])
 def test_directed_cases_in_the_model(links, top_k):
     for case in jtp_directed.all_cases(links, top_k):
-        used = [link not in case.quarantined and link not in case.disabled
-                for link in range(links)]
+        out = set(case.quarantined) | set(case.disabled) | set(case.flooded)
+        used = [link not in out for link in range(links)]
         records = [check_against_second_model(directed_rows(crossing), used, case.settings,
                                               links, top_k)
                    for crossing in case.crossings]

@@ -18,6 +18,9 @@ FAULTS = {
 # the shipped build of eight links
 LINKS_8_K_4 = BuildConfig(8, 4)
 
+# errored crossings that take a link's score from zero past the default error limit
+FLOOD = 20
+
 # quiet crossings between two cases, so a case's records never meet the next case's settings
 GAP = 12
 
@@ -107,7 +110,13 @@ async def run_cases(dut, names):
     out_of_use = set()
     for position, name in enumerate(names):
         case = jtp_directed.case_by_name(name, config.links, config.top_k)
-        out_of_use |= set(case.quarantined) | set(case.disabled)
+        out_of_use |= set(case.quarantined) | set(case.disabled) | set(case.flooded)
+        if case.flooded:
+            start = bench.plan_from(2)
+            for link in case.flooded:
+                for crossing in range(start, start + FLOOD):
+                    bench.links.faults[link].planned[crossing] = "frame_error"
+            await bench.run_until_crossing(start + FLOOD + bench.model.align + 2)
         await load_case(bench, case, position == 0)
         first = bench.plan_from(bench.model.align + 4)
         seconds = {first + index for index, crossing in enumerate(case.crossings)
@@ -142,8 +151,9 @@ for _name in CASE_NAMES:
 
 @cocotb.test()
 async def all_cases(dut):
-    # the quarantined and disabled links stay out to the end, so their cases run last
-    last = ("disabled_link", "stuck_next_to_deposits")
+    # the quarantined and disabled links stay out to the end, so their cases run last, and the
+    # flooded link's case ends well before its rejoin
+    last = ("disabled_link", "stuck_next_to_deposits", "flooded_link")
     names = sorted(CASE_NAMES, key=lambda name: last.index(name) + 1 if name in last else 0)
     await run_cases(dut, names)
 
