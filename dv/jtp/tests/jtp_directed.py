@@ -4,13 +4,13 @@ import jtp_grids as grids
 from jtp.model import jtp_algo
 
 ROWS = grids.ROWS
+FAULT_KINDS = ("frame_error", "bcid_mismatch", "missing", "second_frame")
 
 
 @dataclass
 class Crossing:
     grid: list
-    # per link: None for a clean frame, or one of "frame_error", "bcid_mismatch", "missing",
-    # "second_frame"
+    # link to one of FAULT_KINDS, for a link whose row is errored
     faults: dict = field(default_factory=dict)
 
 
@@ -251,8 +251,7 @@ def thresholds_isolated_only(links, top_k):
 def link_faults(links, top_k):
     c, r = middle(links)
     grid = grids.jet_5x5(links, (c, r), scale=6)
-    crossings = [Crossing(grid, {c: kind}) for kind in
-                 ("frame_error", "bcid_mismatch", "missing", "second_frame")]
+    crossings = [Crossing(grid, {c: kind}) for kind in FAULT_KINDS]
     crossings.append(Crossing(grid))
     return DirectedCase("link_faults", bank(cluster_seed=5), crossings)
 
@@ -373,11 +372,32 @@ def random_dense(links, top_k):
     return DirectedCase("random_dense", random_settings(rng, links), plain(grid_list))
 
 
+def random_mixed(links, top_k):
+    # every kind of grid above in random order, with a few errored rows
+    rng = grids.seeded(31)
+    makers = [
+        lambda: grids.tie_grid(rng, links, rng.choice([(0, 1, 2), (0, 0, 7), (0, 1023)])),
+        lambda: grids.random_grid(rng, links, rng.random(), rng.choice([20, 1023]), 0.01),
+        lambda: grids.random_deposits(rng, links, rng.randint(1, 40)),
+        lambda: grids.all_core_over(links, rng.randint(1, 200), rng.randint(200, 700)),
+        lambda: grids.flat_field(links, rng.randint(0, 1023)),
+        lambda: grids.jet_5x5(links, (rng.randrange(links), rng.randrange(ROWS)),
+                              scale=rng.randint(1, 17)),
+    ]
+    faults = list(FAULT_KINDS)
+    crossings = []
+    for _ in range(100):
+        grid = rng.choice(makers)()
+        errored = {link: rng.choice(faults) for link in range(links) if rng.random() < 0.02}
+        crossings.append(Crossing(grid, errored))
+    return DirectedCase("random_mixed", random_settings(rng, links), crossings)
+
+
 CASES = [isolated_deposits, jets_5x5, equal_neighbours, flat_fields, saturated_towers,
          all_core_over, environment, masked_towers, stuck_next_to_deposits, flooded_link, disabled_link, noise_cuts,
          isolation_edges, isolation_offset, thresholds_isolated_only, link_faults, boundary_ties,
          equal_energies, seeds_at_edges, large_isolation, multiplicity_edges, random_ties,
-         random_dense]
+         random_dense, random_mixed]
 
 
 def all_cases(links, top_k):

@@ -21,6 +21,9 @@ LINKS_8_K_4 = BuildConfig(8, 4)
 # errored crossings that take a link's score from zero past the default error limit
 FLOOD = 20
 
+# crossings of a case that are all read out
+SHORT_CASE = 24
+
 # quiet crossings between two cases, so a case's records never meet the next case's settings
 GAP = 12
 
@@ -61,8 +64,10 @@ def plan_case(bench: JtpBench, case, first: int):
         links.grids[target] = crossing.grid
         for link, kind in crossing.faults.items():
             links.faults[link].planned[target] = FAULTS[kind]
-        # each crossing is read out once, with its towers, after its record is written
-        bench.timing.request(target + bench.model.align + 6, target, offset=index % 8)
+        # read out after the record is written, every crossing of a short case and every fourth of
+        # a long one, which keeps the accept rate under the readout's
+        if len(case.crossings) <= SHORT_CASE or index % 4 == 0:
+            bench.timing.request(target + bench.model.align + 6, target, offset=index % 8)
 
 
 def check_case(bench: JtpBench, plan: CasePlan):
@@ -134,7 +139,9 @@ async def run_cases(dut, names):
     for plan in plans:
         check_case(bench, plan)
     total = sum(len(plan.case.crossings) for plan in plans)
-    bench.finish(minimum_fragments=total, minimum_records=total)
+    accepts = sum(len(plan.case.crossings) if len(plan.case.crossings) <= SHORT_CASE
+                  else (len(plan.case.crossings) + 3) // 4 for plan in plans)
+    bench.finish(minimum_fragments=accepts, minimum_records=total)
 
 
 def directed_test(name):
