@@ -322,10 +322,10 @@ def large_isolation(links, top_k):
     offset = bank(cluster_seed=1000, iso_offset=s3, cluster_iso_only=[True] * 8)
     full = bank(cluster_seed=1000, iso_fraction=255, iso_offset=16383,
                 cluster_iso_only=[True] * 8)
-    return (DirectedCase("large_isolation_fraction", fraction,
+    return (DirectedCase("isolation_large_fraction", fraction,
                          plain([cluster(s3), cluster(s3 + 1)])),
-            DirectedCase("large_isolation_offset", offset, plain([cluster(s3), cluster(s3 + 1)])),
-            DirectedCase("large_isolation_full", full, plain([cluster(16 * 1022)])))
+            DirectedCase("isolation_large_offset", offset, plain([cluster(s3), cluster(s3 + 1)])),
+            DirectedCase("isolation_large_full", full, plain([cluster(16 * 1022)])))
 
 
 def multiplicity_edges(links, top_k):

@@ -174,3 +174,11 @@ def test_processing(testcase):
                          ids=lambda config: f"links{config.links}_k{config.top_k}")
 def test_processing_builds(config):
     run_jtp("test_jtp_top_processing", "all_cases", config)
+
+
+def test_case_names_select_one_test():
+    # the runner selects a cocotb test by the end of its name
+    names = CASE_NAMES + ["all_cases"]
+    clashes = [(short, long) for short in names for long in names
+               if short != long and long.endswith(short)]
+    assert not clashes
