@@ -36,6 +36,19 @@ def expected_rows(crossing):
     return rows
 
 
+def zeroed_input(crossing, settings, used):
+    # masked towers and the links out of use set to zero, and the masks cleared
+    grid = [list(column) if used[link] else [0] * len(column)
+            for link, column in enumerate(crossing.grid)]
+    unmasked = jtp_algo.BankSettings.from_registers(*settings.to_registers())
+    for link, column in enumerate(grid):
+        for row in range(len(column)):
+            if settings.mask[link][row]:
+                column[row] = 0
+            unmasked.mask[link][row] = False
+    return jtp_directed.Crossing(grid, crossing.faults), unmasked
+
+
 class CasePlan:
 
     def __init__(self, case, first, out_of_use):
@@ -95,6 +108,13 @@ def check_case(bench: JtpBench, plan: CasePlan):
             continue
         for difference in jtp_algo.diff_records(expected, words[0]):
             bench.error(f"{case.name}: crossing {index}: {difference}")
+
+        # a masked tower or a link out of use must leave the record of its towers at zero
+        zeroed, unmasked = zeroed_input(crossing, case.settings, used)
+        reference = jtp_algo.process_crossing(expected_rows(zeroed), used, unmasked, config.links,
+                                              config.top_k, bcid=bcid, bank=bank)
+        for difference in jtp_algo.diff_records(reference, words[0]):
+            bench.error(f"{case.name}: crossing {index}, towers zeroed: {difference}")
     for check in case.checks:
         try:
             check(records)
