@@ -224,13 +224,13 @@ class Sticky:
         clear = max((c for c in self.clears if c < cycle), default=None)
         possible = set()
         certain = False
-        for first, last in self.sets:
+        for first, last, *optional in self.sets:
             if first + 1 > cycle:
                 continue
             if clear is not None and last + SETTLE < clear:
                 continue
             possible.add(1)
-            if last + SETTLE <= cycle and (clear is None or first >= clear):
+            if last + SETTLE <= cycle and (clear is None or first >= clear) and not any(optional):
                 certain = True
         if not certain:
             possible.add(0)
@@ -318,6 +318,8 @@ class Entry:
     outcome: str | None = None
     words: int = 0
     last_cycle: int | None = None
+    maybe: bool = False
+    lost_maybe: bool = False
 
     def describe(self) -> str:
         return f"accept {self.index} (cycle {self.cycle}, crossing {self.crossing}, BCID {self.bcid}, event ID 0x{self.evid:06x})"
@@ -374,12 +376,14 @@ class JtpModel:
         self.current = None
         self.in_flight = []
         self.lost_pending = False
+        self.lost_maybe = False
         self.queue = []
         self.written = {}
         self.entries = []
         self.transfers = []
         self.version = 0
         self.suppressed = 0
+        self.undecided = 0
 
     @property
     def enable(self) -> bool:
@@ -835,25 +839,28 @@ class JtpModel:
             dist = self.bcid - accept_bcid + self.orbit
         crossing = wrap(self.crossing - dist)
         low, high = self.occupancy(cycle)
-        if high >= QUEUE_DEPTH and low < QUEUE_DEPTH:
-            waiting = [entry for entry in self.queue if entry.seen is None]
-            detail = [(entry.cycle, entry.record_cycle, entry.expired_cycle) for entry in waiting[:5]]
-            self.error(
-                f"the queue may or may not be full for the accept of BCID {accept_bcid}: {low} to {high} entries, "
-                f"{len(waiting)} waiting, first {detail}, seen words {self.seen_words(0)}, {len(self.transfers)} words out"
-            )
         if low >= QUEUE_DEPTH:
             self.counters["accepts_lost"].add(cycle)
             self.sticky[STICKY_LOST].sets.append((cycle, cycle))
             self.lost_pending = True
+            self.lost_maybe = False
             return
+        # the readout's progress decides whether an accept finds the queue full near the top
+        maybe = high >= QUEUE_DEPTH
+        if maybe:
+            self.undecided += 1
+            self.counters["accepts_lost"].add(cycle, optional=True)
+            self.sticky[STICKY_LOST].sets.append((cycle, cycle, True))
         jump = self.announced is not None and accept_evid != self.announced
         entry = Entry(len(self.entries), cycle, accept_evid, accept_bcid, crossing, self.towers_on, self.lost_pending, jump)
+        entry.maybe = maybe
+        entry.lost_maybe = self.lost_maybe
         self.lost_pending = False
-        self.counters["accepts"].add(cycle)
+        self.lost_maybe = maybe
+        self.counters["accepts"].add(cycle, optional=maybe)
         if jump:
-            self.counters["evid_mismatch"].add(cycle)
-            self.sticky[STICKY_JUMP].sets.append((cycle, cycle))
+            self.counters["evid_mismatch"].add(cycle, optional=maybe)
+            self.sticky[STICKY_JUMP].sets.append((cycle, cycle, maybe))
         first = self.first_processed if self.first_processed is not None else wrap(self.crossing + 1 - self.align)
         if dist >= EXPIRE_AGE or before(crossing, first):
             entry.expired_cycle = cycle
@@ -957,7 +964,8 @@ class JtpModel:
             size = min(size for _, size in takes)
             words_before += size
             low = high - position - 1
-        return low, high
+        low -= sum(1 for entry in waiting if entry.maybe)
+        return max(low, 0), high
 
     def describe_queue(self, cycle: int) -> str:
         low, high = self.occupancy(cycle)
@@ -988,8 +996,14 @@ class JtpModel:
 
     def on_header(self, cycle: int, word: int):
         # the readout took the entry before its first word left
-        for entry in self.queue:
+        evid = word >> 96 & 0xFFFFFF
+        for entry in list(self.queue):
             if entry.seen is None:
+                if entry.maybe and entry.evid != evid:
+                    entry.outcome = "dropped"
+                    self.queue.remove(entry)
+                    continue
+                entry.maybe = False
                 entry.seen = cycle
                 self.queue.remove(entry)
                 return entry
@@ -999,7 +1013,13 @@ class JtpModel:
     def fragment_outcomes(self, entry: Entry) -> list[tuple[str, list[int]]]:
         config = self.config
         outcomes = []
-        flags = int(entry.lost) * FL_LOST | int(entry.jump) * FL_JUMP
+        for lost in (entry.lost, True) if entry.lost_maybe and not entry.lost else (entry.lost,):
+            outcomes += self.fragment_variants(entry, int(lost) * FL_LOST | int(entry.jump) * FL_JUMP)
+        return outcomes
+
+    def fragment_variants(self, entry: Entry, flags: int) -> list[tuple[str, list[int]]]:
+        config = self.config
+        outcomes = []
         seen = entry.seen
         expired_possible = entry.expired_cycle is not None and entry.expired_cycle < seen
         full_possible = entry.record_cycle is not None and entry.record_cycle < seen and not entry.certain_expiry
@@ -1057,7 +1077,7 @@ class JtpModel:
 
     def outstanding(self) -> list[str]:
         entries = self.old_entries + self.entries
-        return [entry.describe() for entry in entries if entry.seen is None and entry.outcome is None]
+        return [entry.describe() for entry in entries if entry.seen is None and entry.outcome is None and not entry.maybe]
 
     # register reads
     def log_status(self, cycle: int):

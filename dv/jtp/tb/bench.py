@@ -426,6 +426,28 @@ class JtpBench:
         model = self.model
         return (model.bcid + crossings - model.align) % model.orbit
 
+    async def use_settings(self, settings: BankSettings):
+        # load the idle bank and swap it in, so the next crossings use these settings
+        idle = 1 - self.model.active_bank
+        await self.wait_bank_writable(idle)
+        await self.write_bank(idle, settings)
+        await self.swap_at(self.upcoming_bcid(3))
+
+    def play_grids(self, grids: list, faults: list | None = None, first: int | None = None, accept: bool = True) -> list[int]:
+        # put the grids on the links from driver crossing first on, with per-link faults
+        # ({link: "frame_error" | "bcid_slip" | "drop" | "double"}), and accept each crossing once
+        first = self.plan_from(4) if first is None else first
+        indices = []
+        for offset, grid in enumerate(grids):
+            index = first + 3 * offset
+            self.links.grids[index] = grid
+            for link, fault in ((faults or [{}] * len(grids))[offset] or {}).items():
+                self.links.faults[link].planned[index] = fault
+            if accept:
+                self.timing.request(index + self.scenario.align + 2, index, force=True)
+            indices.append(index)
+        return indices
+
     async def configure_links(self):
         scenario = self.scenario
         for link in range(self.config.links):
@@ -542,6 +564,11 @@ class JtpBench:
         if len(self.rt.records) < minimum_records:
             problems.append(f"only {len(self.rt.records)} real-time records arrived, the test needs at least {minimum_records}")
         valid = sum(1 for record in model.records if record.valid)
+        objects = sum(1 for record in model.records if record.valid and record.record.words[1])
+        outcomes = {}
+        for entry in model.old_entries + model.entries:
+            outcomes[entry.outcome] = outcomes.get(entry.outcome, 0) + 1
+        self.dut._log.info(f"{objects} valid records with objects, fragment outcomes {outcomes}, {model.undecided} accepts near a full queue")
         self.dut._log.info(
             f"{len(model.records)} records ({valid} valid, {len(self.rt.records)} on the real-time output), "
             f"{model.fragments_seen} fragments, {len(self.timing.issued)} accepts, {len(self.timing.vetoed)} vetoed by busy, "

@@ -4,8 +4,7 @@ from jtp.model.jtp_model import BuildConfig
 from tb.runner import JTP_FILE_LIST, JTP_PYTHON_PATH, JTP_TB_TOP, run
 
 DEFAULT = BuildConfig(16, 6)
-LINKS_8 = BuildConfig(8, 6)
-TOP_K_4 = BuildConfig(16, 4)
+LINKS_8 = BuildConfig(8, 4)
 TOP_K_8 = BuildConfig(16, 8)
 
 # TARGET_RUN=full selects the long target measurements

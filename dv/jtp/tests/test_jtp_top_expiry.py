@@ -32,8 +32,7 @@ async def expiry_ages(dut):
     # each fragment is whole and equal to the model or a header with the expired flag
     bench = JtpBench(dut, Scenario(seed=41, honor_busy=False, towers=True))
     await bench.bring_up()
-    ages = range(REACH - 10, REACH + 1) if FULL else (REACH - 10, REACH - 9, REACH - 8, REACH - 7, REACH)
-    for age in ages:
+    for age in range(REACH - 10, REACH + 1):
         await hold_until_age(bench, age, bench.rng.randrange(8))
     phases = range(8) if FULL else (0, 3, 7)
     for phase in phases:

@@ -2,11 +2,11 @@ import cocotb
 import pytest
 
 from jtp.tb.bench import JtpBench, Scenario
-from jtp_top import DEFAULT, LINKS_8, TOP_K_4, TOP_K_8, run_jtp
+from jtp_top import DEFAULT, LINKS_8, TOP_K_8, run_jtp
 from jtp_traffic import random_run
 
-BUILDS = {"l16_k6": DEFAULT, "l8_k6": LINKS_8, "l16_k4": TOP_K_4, "l16_k8": TOP_K_8}
-SEEDS = {"l16_k6": 71, "l8_k6": 73, "l16_k4": 79, "l16_k8": 83}
+BUILDS = {"l16_k6": DEFAULT, "l8_k4": LINKS_8, "l16_k8": TOP_K_8}
+SEEDS = {"l16_k6": 71, "l8_k4": 73, "l16_k8": 83}
 
 
 @cocotb.test()
@@ -16,7 +16,7 @@ async def random_traffic(dut):
     seed = cocotb.RANDOM_SEED
     scenario = Scenario(seed=seed, ready_probability=0.6, error_limit=48, stuck_limit=6, rejoin_count=12, latency=30)
     bench = JtpBench(dut, scenario)
-    await random_run(bench, 1200, rate_mhz=2.0, faults=0.01)
+    await random_run(bench, 1500, rate_mhz=3.0, faults=0.01)
     quarantines = sum(counter.exact() for counters in bench.model.link_counters for name, counter in counters.items() if name == "quarantines")
     bench.dut._log.info(f"{quarantines} quarantines, {bench.model.suppressed} suppressed rejoins")
     bench.finish(minimum_fragments=60, minimum_records=1000)
