@@ -23,7 +23,8 @@ JTP_VERILATOR_LINT := verilator --lint-only -Wall $(WAIVERS) -F $(JTP_FILE_LIST)
   --top-module sch_jtp_build
 JTP_SLANG := slang -q -Werror -F $(JTP_FILE_LIST) syn/sch_jtp_build.sv --top sch_jtp_build
 
-.PHONY: ci lint elab test test-coverage accuracy formal coverage rate isolation mutants
+.PHONY: ci lint elab test test-coverage accuracy formal coverage rate isolation mutants jtp-latency jtp-rate \
+  jtp-isolation
 
 # the suite runs once, with coverage, and the coverage step reports from its data
 ci: lint elab test-coverage formal mutants coverage
@@ -82,6 +83,10 @@ rate:
 
 isolation:
 	TARGET_RUN=full $(PYTEST) dv/tests/test_top_targets.py::test_isolation -rA
+
+# the jet trigger processor's targets, with the figures in build/targets/jtp_*.json
+jtp-latency jtp-rate jtp-isolation:
+	TARGET_RUN=full $(PYTEST) "dv/jtp/tests/test_jtp_top_targets.py::test_target[$(@:jtp-%=%)]" -rA
 
 mutants:
 	$(VENV)/bin/python dv/mutants/run.py --jobs $(JOBS)

@@ -914,6 +914,18 @@ class JtpModel:
     def seen_words(self, bound: int) -> int:
         return sum(self.size_bounds(entry)[bound] for entry in self.entries if entry.seen is not None)
 
+    def latest_take(self, entry: Entry, words_before: int) -> int | None:
+        # the cycle by which the readout has taken an entry whose record is written
+        previous = [other for other in self.entries[: entry.index] if other.seen is not None and other.outcome != "dropped"]
+        possible = max(entry.record_cycle, entry.cycle) + 1
+        room = self.room_cycle(words_before + self.full_words(entry), self.config.out_fifo_depth)
+        if room is None:
+            return None
+        ready = max(possible, room)
+        if previous:
+            ready = max(ready, previous[-1].seen + READ_CYCLES_A_WORD * previous[-1].words)
+        return ready + TAKE_WITHIN
+
     def taken_for_sure(self, waiting: list, cycle: int) -> int:
         # entries at the head that the readout has taken by now at the latest
         words = self.seen_words(1)
@@ -1028,6 +1040,9 @@ class JtpModel:
             take = self.earliest_take(entry, words_before)
             if take is None or take > entry.expired_cycle:
                 full_possible = False
+            latest = self.latest_take(entry, words_before)
+            if latest is not None and latest < entry.expired_cycle:
+                expired_possible = False
         if expired_possible:
             outcomes.append(("expired", [header_word(entry.evid, entry.bcid, flags | FL_EXPIRED, 1, config.links, config.top_k)]))
         if full_possible:

@@ -22,6 +22,20 @@ async def random_traffic(dut):
     bench.finish(minimum_fragments=60, minimum_records=1000)
 
 
+@cocotb.test()
+async def random_short_orbit(dut):
+    # a short orbit, so BCIDs wrap every 97 crossings and swaps recur, with A = 7 and delays to 6
+    seed = cocotb.RANDOM_SEED
+    scenario = Scenario(seed=seed, orbit=97, first_bcid=90, align=7, ready_probability=0.7, error_limit=48, stuck_limit=6, rejoin_count=12, latency=30)
+    bench = JtpBench(dut, scenario)
+    await random_run(bench, 1000, rate_mhz=3.0, faults=0.01)
+    bench.finish(minimum_fragments=40, minimum_records=900)
+
+
 @pytest.mark.parametrize("build", list(BUILDS))
 def test_random(build):
     run_jtp("test_jtp_top_random", "random_traffic", BUILDS[build], seed=SEEDS[build])
+
+
+def test_random_short_orbit():
+    run_jtp("test_jtp_top_random", "random_short_orbit", LINKS_8, seed=89)

@@ -1,9 +1,10 @@
 import cocotb
 import pytest
 
-from jtp.model.jtp_model import REG_CTRL, REG_ORBIT
+from jtp.model.jtp_model import CTRL_ENABLE, REG_CTRL, REG_ORBIT
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, run_jtp
+from tb.apb_driver import ApbTransfer
 
 
 def first_cycle_stimulus(bench: JtpBench, strobe: bool = True, access: bool = True, accept: bool = True):
@@ -14,7 +15,7 @@ def first_cycle_stimulus(bench: JtpBench, strobe: bool = True, access: bool = Tr
             timing.next_strobe = cycle
             timing.running = True
         if access:
-            cocotb.start_soon(bench.read(REG_ORBIT))
+            bench.apb.queue.append(ApbTransfer(False, REG_ORBIT))
         if accept:
             bench.injected[cycle] = {"accept": (timing.bcid_of(timing.crossing), timing.next_evid)}
         for link in range(bench.config.links):
@@ -47,6 +48,9 @@ async def first_cycle(dut):
     first_cycle_stimulus(bench)
     await bench.start()
     await bench.wait_until(lambda: not bench.in_reset, 64, "the end of reset")
+    # enabled within the first crossing, so the crossing count from the first strobe decides
+    # which of the first records are invalid
+    await bench.write(REG_CTRL, CTRL_ENABLE)
     await bench.configure()
     start = bench.plan_from(2)
     for crossing in range(start, start + 40, 3):
@@ -72,6 +76,7 @@ async def reset_in_traffic(dut):
     bench.assert_reset(5)
     await bench.wait_cycles(6)
     await bench.wait_until(lambda: not bench.in_reset, 64, "the end of reset")
+    await bench.write(REG_CTRL, CTRL_ENABLE)
     await bench.configure()
     first = bench.plan_from()
     bench.timing.plan_poisson(4.0, first, first + 200, latency=12, spread=8)
