@@ -957,7 +957,7 @@ class JtpModel:
         return count
 
     def occupancy(self, cycle: int) -> tuple[int, int]:
-        waiting = [entry for entry in self.queue if entry.seen is None]
+        waiting = [entry for entry in self.queue if entry.seen is None and entry.cycle < cycle]
         high = len(waiting) - self.taken_for_sure(waiting, cycle)
         taken = waiting[: len(waiting) - high]
         waiting = waiting[len(waiting) - high :]
@@ -993,7 +993,7 @@ class JtpModel:
         if low >= self.busy_level:
             return True
         reach = RING_DEPTH - self.age_margin
-        waiting = [entry for entry in self.queue if entry.seen is None]
+        waiting = [entry for entry in self.queue if entry.seen is None and entry.cycle < cycle]
         skip = len(waiting) - high
         candidates = waiting[skip : skip + high - low + 1]
         aged = [entry.expired_cycle is None and signed(self.crossing - entry.crossing) >= reach for entry in candidates]

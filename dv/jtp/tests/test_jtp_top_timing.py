@@ -15,12 +15,14 @@ async def irregular_strobes(dut):
     timing = bench.timing
     first = bench.plan_from(8)
     crossing = first
+    align = bench.scenario.align
     for shift in list(range(1, 8)) + list(range(-7, 0)):
         timing.irregular(crossing, period=8 - shift)
-        for offset in range(-2, 3):
-            if offset != 0 or bench.rng.random() < 0.5:
-                timing.request(crossing + offset, crossing + offset - bench.rng.randrange(0, 10))
-        crossing += 6
+        # the crossing whose processing the early strobe cuts, and its neighbours
+        timing.request(crossing + align, crossing - align)
+        timing.request(crossing + align + 1, crossing - align - 1)
+        timing.request(crossing + align + 2, crossing - align + 1)
+        crossing += 8
     # strobes right after a strobe, which the block ignores
     for index in range(4):
         timing.double(crossing + 3 * index)
