@@ -22,8 +22,8 @@ ID_VALUE = 0x534A5450
 # cycles within which a counter, a sticky bit or a status field follows its event
 SETTLE = 4
 
-# words the output can hold beyond the FIFO, for an output register stage
-OUTPUT_SLACK = 2
+# words the output can hold beyond the FIFO, in its read and output registers
+OUTPUT_SLACK = 4
 
 # the readout takes an entry within this many cycles of the first cycle it could, after the
 # reads of the previous fragment, which wait at most two cycles a word
@@ -984,7 +984,12 @@ class JtpModel:
         entries = ", ".join(
             f"{entry.crossing}{'x' if entry.expired_cycle is not None else ''}{'s' if entry.seen is not None else ''}" for entry in self.queue
         )
-        return f"K {self.crossing}, enable {int(self.enable)}, queue {low} to {high} [{entries}]"
+        waiting = [entry for entry in self.queue if entry.seen is None and entry.cycle < cycle]
+        detail = ", ".join(f"({entry.cycle}, {entry.record_cycle}, {self.full_words(entry)})" for entry in waiting[:6])
+        return (
+            f"K {self.crossing}, enable {int(self.enable)}, level {self.busy_level}, queue {low} to {high} [{entries}], "
+            f"first {detail}, seen words {self.seen_words(0)} to {self.seen_words(1)}, {len(self.transfers)} words out"
+        )
 
     def busy_expectation(self, cycle: int):
         if not self.enable:

@@ -32,6 +32,17 @@ async def random_short_orbit(dut):
     bench.finish(minimum_fragments=40, minimum_records=900)
 
 
+@cocotb.test()
+async def random_stress(dut):
+    # many errors, short rejoin runs, a slow output and accepts well above the rate, so busy,
+    # full queues and expiry all happen
+    seed = cocotb.RANDOM_SEED
+    scenario = Scenario(seed=seed, ready_probability=0.3, error_limit=32, stuck_limit=3, rejoin_count=3, latency=8, reaction=2)
+    bench = JtpBench(dut, scenario)
+    await random_run(bench, 1200, rate_mhz=8.0, faults=0.04)
+    bench.finish(minimum_fragments=60, minimum_records=1000)
+
+
 @pytest.mark.parametrize("build", list(BUILDS))
 def test_random(build):
     run_jtp("test_jtp_top_random", "random_traffic", BUILDS[build], seed=SEEDS[build])
@@ -39,3 +50,7 @@ def test_random(build):
 
 def test_random_short_orbit():
     run_jtp("test_jtp_top_random", "random_short_orbit", LINKS_8, seed=89)
+
+
+def test_random_stress():
+    run_jtp("test_jtp_top_random", "random_stress", DEFAULT, seed=97)
