@@ -21,6 +21,7 @@ ROWS = 12
 TOWER_MAX = 1023
 TOWERS_W = 120
 COUNTER_LAG = 4
+BUSY_LAG = 3
 
 # packed structs of sch_jtp_pkg, most significant field first
 LINK_CTRL = [
@@ -253,8 +254,6 @@ class LinkHealth:
             and not forced
             and ctrl["auto_rejoin"]
             and self.clean_run >= max(ctrl["rejoin_count"], 1)
-            and not set_stuck
-            and not set_score
         )
         if rejoin:
             self.quarantined = False
@@ -632,18 +631,29 @@ async def ingress_rows_and_health(dut):
     await bench.interval(change={"force_quarantine": 0}, change_at=rng.randrange(PERIOD))
     await bench.wait_for(lambda: not health.quarantined, 20)
 
-    # a limit lowered under the score quarantines again at a clean crossing, which holds off the
-    # rejoin that the same strobe would give
-    await bench.interval(change={"error_limit": 30, "error_weight": 9, "auto_rejoin": 0})
+    # a limit lowered under the score raises the score cause again at a clean crossing, held at
+    # the new limit, and the rejoin of the same strobe still clears it
+    await bench.interval(change={"error_limit": 30, "error_weight": 9, "auto_rejoin": 0,
+                                 "rejoin_count": 2})
     await bench.wait_for(lambda: health.score == 30, 20, kinds=("error",))
-    await bench.interval(change={"error_limit": 6, "rejoin_count": 1, "auto_rejoin": 1},
-                         change_at=4)
+    await bench.interval(change={"error_limit": 20}, change_at=4)
     await bench.interval()
-    assert health.quarantined and health.score == 6
+    assert health.quarantined and health.score == 20
+    await bench.interval(change={"error_limit": 6, "auto_rejoin": 1}, change_at=4)
     await bench.interval()
-    await bench.interval()
-    assert not health.quarantined
+    assert not health.quarantined and health.score == 0
     await bench.interval(change={"error_limit": 12, "error_weight": 4, "rejoin_count": 5})
+
+    # a rejoin on a run that starts at its own strobe, with d = A - 1, needs no joining
+    await bench.interval(change={"force_quarantine": 1})
+    await bench.interval(change={"delay": align - 1}, change_at=3, delay_write=True)
+    await bench.intervals(2, ("good",))
+    await bench.interval("error")
+    await bench.interval(change={"force_quarantine": 0, "rejoin_count": 1})
+    assert health.quarantined
+    await bench.interval()
+    assert not health.quarantined and not health.joining
+    await bench.interval(change={"rejoin_count": 5})
 
     # irregular strobes, two to fifteen cycles apart, with errors and BCID jumps
     for _ in range(80):
@@ -740,7 +750,7 @@ class TimingBench:
         # strobes
         self.crossing = 0
         self.bcid = 0
-        self.announced = 0
+        self.announced = None
         self.last_strobe = None
         self.strobe_taken_prev = False
         self.strobes = 0
@@ -768,7 +778,6 @@ class TimingBench:
         # generator's view of the port
         self.gen_bcid = self.rng.randrange(self.ctrl["orbit"])
         self.gen_evid = self.rng.getrandbits(24)
-        self.gen_taken_prev = False
 
         self.counts = {name: CountCheck(name) for name in TIMING_EVENTS}
         self.stats = dict.fromkeys(
@@ -868,7 +877,7 @@ class TimingBench:
                     distance = self.bcid - accept_bcid + orbit
                 crossing = (self.crossing - distance) % XING_MOD
                 first = self.first if self.first is not None else (self.crossing + 1 - align)
-                jump = int(port["accept_evid"] != self.announced)
+                jump = int(self.announced is not None and port["accept_evid"] != self.announced)
                 entry = Entry(
                     evid=port["accept_evid"],
                     bcid=accept_bcid,
@@ -901,11 +910,12 @@ class TimingBench:
     def busy_condition(self, ctrl):
         if not ctrl["enable"]:
             return 1
-        held = len(self.queued) - len(self.pops)
+        # the entry that the readout takes in this cycle still counts
+        held = len(self.queued) - bisect.bisect_left(self.pops, self.cycle)
         if held >= ctrl["queue_busy_level"]:
             return 1
-        if self.queue and self.queue[0].appear <= self.cycle:
-            head = self.queue[0]
+        head = self.head_seen
+        if head is not None:
             expired = head.expired_at(self.cycle)
             age = (self.crossing - head.fields["crossing"]) % XING_MOD
             old = age + ctrl["age_margin"] >= RING_DEPTH
@@ -940,6 +950,7 @@ class TimingBench:
 
         # head outputs come from registers only
         has_head = self.check_head()
+        self.head_seen = self.queue[0] if has_head else None
         pop = has_head and rng.random() < pop_rate
         if pop:
             popped = self.queue.popleft()
@@ -1004,14 +1015,19 @@ class TimingBench:
             self.stats["closes"] += 1
             self.stats["invalid"] += int(not expected["record_valid"])
 
-        # busy: the level of the previous cycles wherever it was steady
+        # busy follows its conditions within three cycles; a snapshot holds the port events of the
+        # cycle before it, and the readout's take of its own cycle is not yet in it
         busy = read(dut.busy_o)
         self.busy_seen[cycle] = busy
         self.snapshots[cycle] = self.busy_condition(self.ctrl)
-        window = [self.snapshots.get(c, -1) for c in range(cycle - 5, cycle)]
+        window = [self.snapshots.get(c, -1) for c in range(cycle - BUSY_LAG + 1, cycle + 1)]
         if window[0] is not None and all(value == window[0] for value in window):
             if window[0] != -1:
-                assert busy == window[0], f"cycle {cycle}: busy {busy} != {window[0]}"
+                head = self.queue[0].fields if self.queue else None
+                assert busy == window[0], (
+                    f"cycle {cycle}: busy {busy} != {window[0]}, head {head}, "
+                    f"level {read(dut.queue_count_o)}, control {self.ctrl}"
+                )
                 self.stats["busy_checks"] += 1
         assert read(dut.queue_count_o) <= QUEUE_DEPTH
 
@@ -1046,14 +1062,17 @@ class TimingBench:
             gap = rng.choice(gaps)
             strobe = self.next_strobe(rng.randrange(1, 4) if rng.random() < bcid_jumps else 0)
             accept_at = rng.randrange(gap) if rng.random() < accept_rate else None
-            second = rng.random() < doubles and gap > 1
+            # a burst of strobes in consecutive cycles, of which the first and third are taken
+            burst = 1
+            if rng.random() < doubles and gap > 2:
+                burst = rng.randrange(2, min(gap - 1, 3) + 1)
             for offset in range(gap):
                 accept = None
                 if offset == accept_at:
                     distance = rng.randrange(distances[0], distances[1] + 1)
                     accept = self.make_accept(distance, rng.random() < jumps)
                 await self.step(
-                    strobe=strobe if offset == 0 or (second and offset == 1) else None,
+                    strobe=strobe if offset < burst else None,
                     accept=accept,
                     pop_rate=pop_rate,
                 )
@@ -1073,6 +1092,11 @@ async def timing_run(dut, seed, enable_first):
     bench.ctrl["align"] = rng.randrange(1, 16)
     bench.ctrl["enable"] = int(enable_first)
     await reset(dut, bench.idle_inputs())
+
+    # accepts before the first strobe, with no event ID announced yet
+    for _ in range(3):
+        await bench.step(accept=bench.make_accept(rng.randrange(4), jump=True), pop_rate=1.0)
+        await bench.idle(2, pop_rate=1.0)
 
     # accepts are ignored while the enable is clear; the first A strobes close invalid
     await bench.crossings(6, accept_rate=1.0, distances=(0, 3))
@@ -1103,15 +1127,15 @@ async def timing_run(dut, seed, enable_first):
     await bench.crossings(10, accept_rate=0.3)
     assert bench.ctrl["swap_armed"] == 0
 
-    # accepts at the edge of the ring's reach, in every cycle of a crossing, so that some meet a
-    # strobe while they are on their way into the queue
-    for distance in (EXPIRE_AGE - 2, EXPIRE_AGE - 1, EXPIRE_AGE):
-        for offset in range(PERIOD):
-            strobe = bench.next_strobe()
-            for cycle in range(PERIOD):
-                accept = bench.make_accept(distance) if cycle == offset else None
-                await bench.step(strobe=strobe if cycle == 0 else None, accept=accept,
-                                 pop_rate=0.5)
+    # an accept in the cycle of the first strobe that starts processing, at distances around A
+    for distance in (align - 1, align, align + 1):
+        bench.ctrl["enable"] = 0
+        await bench.idle(3)
+        bench.ctrl["enable"] = 1
+        strobe = bench.next_strobe()
+        await bench.step(strobe=strobe, accept=bench.make_accept(distance), pop_rate=1.0)
+        await bench.idle(PERIOD - 1, pop_rate=1.0)
+        await bench.crossings(4, pop_rate=1.0)
 
     # a full queue drops accepts and flags the next queued one
     await bench.crossings(30, pop_rate=1.0)
@@ -1125,6 +1149,17 @@ async def timing_run(dut, seed, enable_first):
     await bench.crossings(1, accept_rate=1.0, distances=(0, 0))
     await bench.crossings(EXPIRE_AGE + 6, pop_rate=0.0)
     await bench.crossings(4, pop_rate=1.0)
+
+    # accepts at the edge of the ring's reach, once that is past the first processed crossing, in
+    # every cycle of a crossing, so that some meet a strobe on their way into the queue
+    await bench.crossings(4, pop_rate=1.0)
+    for distance in (EXPIRE_AGE - 2, EXPIRE_AGE - 1, EXPIRE_AGE):
+        for offset in range(PERIOD):
+            strobe = bench.next_strobe()
+            for cycle in range(PERIOD):
+                accept = bench.make_accept(distance) if cycle == offset else None
+                await bench.step(strobe=strobe if cycle == 0 else None, accept=accept,
+                                 pop_rate=1.0)
 
     # clearing the enable expires entries whose processing has not started
     await bench.crossings(6, accept_rate=1.0, distances=(0, 6), pop_rate=0.0)
