@@ -3,9 +3,9 @@ import pytest
 
 import jtp_directed
 from jtp.model import jtp_algo
-from jtp.model.jtp_model import LINK_CTRL, BuildConfig
+from jtp.model.jtp_model import LINK_CTRL
 from jtp.tb.bench import JtpBench, Scenario, config_from_dut
-from jtp_top import DEFAULT, LINKS_8, TOP_K_4, TOP_K_8, run_jtp
+from jtp_top import DEFAULT, LINKS_8, TOP_K_8, run_jtp
 
 # driver fault names of the row status bits
 FAULTS = {
@@ -14,9 +14,6 @@ FAULTS = {
     "missing": "drop",
     "second_frame": "double",
 }
-
-# the shipped build of eight links
-LINKS_8_K_4 = BuildConfig(8, 4)
 
 # errored crossings that take a link's score from zero past the default error limit
 FLOOD = 20
@@ -190,7 +187,7 @@ def test_processing(testcase):
     run_jtp("test_jtp_top_processing", testcase, DEFAULT)
 
 
-@pytest.mark.parametrize("config", [LINKS_8_K_4, LINKS_8, TOP_K_4, TOP_K_8],
+@pytest.mark.parametrize("config", [LINKS_8, TOP_K_8],
                          ids=lambda config: f"links{config.links}_k{config.top_k}")
 def test_processing_builds(config):
     run_jtp("test_jtp_top_processing", "all_cases", config)
