@@ -320,6 +320,8 @@ class Entry:
     last_cycle: int | None = None
     maybe: bool = False
     lost_maybe: bool = False
+    previous: object = None
+    words_before: int = 0
 
     def describe(self) -> str:
         return f"accept {self.index} (cycle {self.cycle}, crossing {self.crossing}, BCID {self.bcid}, event ID 0x{self.evid:06x})"
@@ -381,6 +383,9 @@ class JtpModel:
         self.written = {}
         self.entries = []
         self.transfers = []
+        self.open_entries = []
+        self.done_words = 0
+        self.last_seen = None
         self.version = 0
         self.suppressed = 0
         self.undecided = 0
@@ -912,11 +917,12 @@ class JtpModel:
         return full, full
 
     def seen_words(self, bound: int) -> int:
-        return sum(self.size_bounds(entry)[bound] for entry in self.entries if entry.seen is not None)
+        # words of the fragments whose header has shown, kept as a running sum for speed
+        return self.done_words + sum(self.size_bounds(entry)[bound] for entry in self.open_entries)
 
     def latest_take(self, entry: Entry, words_before: int) -> int | None:
         # the cycle by which the readout has taken an entry whose record is written
-        previous = [other for other in self.entries[: entry.index] if other.seen is not None and other.outcome != "dropped"]
+        previous = [entry.previous] if entry.previous is not None else []
         possible = max(entry.record_cycle, entry.cycle) + 1
         room = self.room_cycle(words_before + self.full_words(entry), self.config.out_fifo_depth)
         if room is None:
@@ -929,10 +935,9 @@ class JtpModel:
     def taken_for_sure(self, waiting: list, cycle: int) -> int:
         # entries at the head that the readout has taken by now at the latest
         words = self.seen_words(1)
-        seen = [entry for entry in self.entries if entry.seen is not None]
         latest = None
-        if seen:
-            latest = seen[-1].seen + READ_CYCLES_A_WORD * self.size_bounds(seen[-1])[1]
+        if self.last_seen is not None:
+            latest = self.last_seen.seen + READ_CYCLES_A_WORD * self.size_bounds(self.last_seen)[1]
         count = 0
         for entry in waiting:
             size = self.full_words(entry)
@@ -1022,6 +1027,9 @@ class JtpModel:
                     continue
                 entry.maybe = False
                 entry.seen = cycle
+                entry.previous = self.last_seen
+                self.last_seen = entry
+                self.open_entries.append(entry)
                 self.queue.remove(entry)
                 return entry
         self.error(f"fragment header 0x{word:032x} with no accept outstanding")
@@ -1041,7 +1049,7 @@ class JtpModel:
         expired_possible = entry.expired_cycle is not None and entry.expired_cycle < seen
         full_possible = entry.record_cycle is not None and entry.record_cycle < seen and not entry.certain_expiry
         if full_possible and expired_possible:
-            words_before = sum(other.words for other in self.entries[: entry.index] if other.seen is not None)
+            words_before = entry.words_before
             take = self.earliest_take(entry, words_before)
             if take is None or take > entry.expired_cycle:
                 full_possible = False
@@ -1067,7 +1075,11 @@ class JtpModel:
             return False
         self.fragments_seen += 1
         entry.last_cycle = cycle
+        entry.words_before = self.done_words
         entry.words = len(words)
+        if entry in self.open_entries:
+            self.open_entries.remove(entry)
+        self.done_words += len(words)
         outcomes = self.fragment_outcomes(entry)
         for name, expected in outcomes:
             if expected == words:

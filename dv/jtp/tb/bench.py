@@ -125,6 +125,7 @@ class JtpBench:
         self.injected = {}
         self.reset_hooks = []
         self.check_sent = True
+        self.sent_checks = 0
 
     def error(self, message: str):
         self.errors.append(f"cycle {self.cycle}: {message}")
@@ -302,7 +303,7 @@ class JtpBench:
                 model.step(cycle, strobe, strobe_bcid, strobe_evid, accept, accept_bcid, accept_evid, frames, write, next_write)
                 if model.strobes != before:
                     self.crossing_index[model.crossing] = timing.crossing
-                    self.strobe_of[cycle] = strobe_bcid
+                    self.strobe_of[cycle] = (strobe_bcid, model.align, model.orbit)
                     self.pending_busy_strobe = (cycle, busy)
             if finished is not None:
                 finished.done.set()
@@ -331,7 +332,6 @@ class JtpBench:
     def check_towers_sent(self, entry, words):
         # a link's tower word is what that link sent, whatever the other links did
         config = self.config
-        index = self.crossing_index.get(entry.crossing)
         processing = entry.processing
         if processing is None or not processing.valid:
             return
@@ -343,6 +343,7 @@ class JtpBench:
             word = words[5 + link]
             if sent is None or word >> 122 & 1:
                 continue
+            self.sent_checks += 1
             if (word ^ sent) & ((1 << 120) - 1):
                 self.error(f"{entry.describe()}: tower word of link {link} is not the frame the link sent")
 
@@ -527,11 +528,12 @@ class JtpBench:
         for cycle, words in self.rt.records:
             bcid = words[0] & 0xFFF
             start = cycle - latency
-            strobe_bcid = self.strobe_of.get(start)
-            if strobe_bcid is None:
+            strobe = self.strobe_of.get(start)
+            if strobe is None:
                 self.error(f"real-time record of BCID {bcid} at cycle {cycle} has no strobe {latency} cycles before it")
                 continue
-            if bcid != (strobe_bcid - model.align) % model.orbit:
+            strobe_bcid, align, orbit = strobe
+            if bcid != (strobe_bcid - align) % orbit:
                 self.error(f"real-time record at cycle {cycle} has BCID {bcid}, its strobe carried {strobe_bcid}")
             latencies.add(cycle + 3 - start)
             if previous is not None and cycle - previous < 4:
@@ -568,7 +570,10 @@ class JtpBench:
         outcomes = {}
         for entry in model.old_entries + model.entries:
             outcomes[entry.outcome] = outcomes.get(entry.outcome, 0) + 1
-        self.dut._log.info(f"{objects} valid records with objects, fragment outcomes {outcomes}, {model.undecided} accepts near a full queue")
+        self.dut._log.info(
+            f"{objects} valid records with objects, fragment outcomes {outcomes}, {model.undecided} accepts near a full queue, "
+            f"{self.sent_checks} tower words compared with the frames sent"
+        )
         self.dut._log.info(
             f"{len(model.records)} records ({valid} valid, {len(self.rt.records)} on the real-time output), "
             f"{model.fragments_seen} fragments, {len(self.timing.issued)} accepts, {len(self.timing.vetoed)} vetoed by busy, "

@@ -63,7 +63,7 @@ async def register_traffic(bench: JtpBench, last_crossing: int):
         elif choice < 0.5:
             await bench.set_ctrl(True, rng.random() < 0.6)
         elif choice < 0.55:
-            await bench.write(REG_BUSY_LEVEL, rng.randrange(8, 14) | 64 << 16)
+            await bench.write(REG_BUSY_LEVEL, rng.randrange(8, 14) | rng.choice([64, 64, 200, 480]) << 16)
         elif choice < 0.6:
             await bench.write(REG_STICKY, rng.randrange(8))
         elif choice < 0.63:

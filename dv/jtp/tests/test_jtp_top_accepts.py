@@ -1,7 +1,7 @@
 import cocotb
 import pytest
 
-from jtp.model.jtp_model import CTRL_ENABLE, CTRL_TOWERS, REG_CTRL, REG_STICKY
+from jtp.model.jtp_model import CTRL_ENABLE, CTRL_TOWERS, REG_ALIGN, REG_CTRL, REG_STICKY
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, run_jtp
 
@@ -47,8 +47,11 @@ async def first_processed(dut):
     await bench.configure_links()
     await bench.run_until_crossing(3 * align + 10)
 
-    # disable, then enable again with accepts for crossings around the new first one
+    # disable, change the alignment, then enable again with accepts for crossings around the
+    # new first one
     await bench.write(REG_CTRL, 0)
+    await bench.write(REG_ALIGN, align + 2)
+    align += 2
     await bench.wait_cycles(80)
     start = timing.crossing + 1
     for crossing in range(start, start + 3 * align):

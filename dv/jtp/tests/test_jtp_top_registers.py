@@ -168,5 +168,6 @@ def test_registers(testcase):
     run_jtp("test_jtp_top_registers", testcase, DEFAULT)
 
 
-def test_registers_8_links():
-    run_jtp("test_jtp_top_registers", "reset_values", LINKS_8)
+@pytest.mark.parametrize("testcase", ["reset_values", "read_write"])
+def test_registers_8_links(testcase):
+    run_jtp("test_jtp_top_registers", testcase, LINKS_8)
