@@ -38,6 +38,16 @@ feature is missing, and no data corruption or hang is known.
      - One backlogged link streams into its pipeline with no idle cycle only
        when W + 5 <= C, because of the re-grant latency above. That holds at
        the defaults (W = 7, C = 12).
+   * - Jet trigger processor: joining after a long clean run
+     - The joining bit clears when K - A - S, taken as a signed 16-bit
+       number, is zero or more, and at a rejoin S is the first crossing of the
+       clean run. A clean run of more than 32,767 crossings before the rejoin,
+       as after a long forced quarantine or an auto-rejoin set late, makes the
+       difference negative, so the link stays joining and unused until it
+       reaches zero, up to 32,768 crossings (about 0.8 ms). The link ingress
+       follows the specification here, and no test makes so long a run.
+       Clearing the joining bit at a rejoin after a run of 1,024 crossings or
+       more would remove the gap and needs a change of the specification.
    * - Scheduler progress proof
      - The SymbiYosys harness of the rewritten scheduler proves its safety
        properties (one grant a cycle, a ready feeder, a complete event with
@@ -55,3 +65,19 @@ feature is missing, and no data corruption or hang is known.
        therefore not known. The output arbiter laid out alone at the same size
        passes (``make pnr PNR_BUILD=output``). A second run of the whole
        reduced block was not made.
+   * - Jet trigger processor: readout ring reads under irregular strobes
+     - The expiry age of 504 crossings leaves eight crossings for the ring
+       reads of a fragment, which end within 64 cycles of its take (header,
+       record read, four record words and one tower row a link, each ring
+       read waiting at most two cycles). Strobes that come fewer than eight
+       cycles apart, which the timing unit counts as timing errors, close
+       eight crossings in fewer cycles, so an entry taken just before its
+       expiry could read a tower row that a newer crossing has overwritten.
+       The top-level assertion on readout ring reads fires in that case. No
+       test takes an entry at the edge of expiry under irregular strobes.
+   * - Jet trigger processor: tower tables in flops
+     - The specification keeps both banks' tower tables in flops, reset to
+       zero: 4,224 bits at 16 links, one register array by name in the
+       synthesized netlist. The timing script of ``make synth`` refuses flop
+       arrays over 4,096 bits, so a synthesis of the jet trigger processor
+       must exempt this array with that reason.

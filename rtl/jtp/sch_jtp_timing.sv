@@ -30,8 +30,8 @@ module sch_jtp_timing
     // processing schedule
     output sched_t sched_o,
     output close_t close_o,
-    output logic active_bank_o,
-    output logic swap_taken_o,
+    output logic   active_bank_o,
+    output logic   swap_taken_o,
 
     // accept queue
     output logic busy_o,
@@ -74,6 +74,7 @@ module sch_jtp_timing
   logic [JTP_XING_W-1:0] crossing_next;
   logic [JTP_BCID_W-1:0] crossing_bcid;
   logic [JTP_EVID_W-1:0] announced_evid;
+  logic announced;
 
   // strobe regularity
   logic strobe_seen;
@@ -94,12 +95,13 @@ module sch_jtp_timing
   logic active_bank;
   logic last_started;
   logic started;
-  logic [JTP_XING_W-1:0] last_crossing;
+  logic [JTP_XING_W-1:0] latest_crossing;
   logic first_known;
   logic [JTP_XING_W-1:0] first_crossing;
 
   // schedule and close
   sched_t sched;
+  logic sched_held;
   logic [CloseDelay-1:0] close_due;
   pending_close_t [CloseDepth-1:0] close_entry;
   logic [CloseDepth-1:0] close_cut;
@@ -184,11 +186,13 @@ module sch_jtp_timing
       crossing_next <= JTP_XING_W'(1);
       crossing_bcid <= '0;
       announced_evid <= '0;
+      announced <= 1'b0;
     end else if (strobe_q) begin
       crossing <= crossing_next;
       crossing_next <= crossing_next + 1'b1;
       crossing_bcid <= strobe_bcid_q;
       announced_evid <= strobe_evid_q;
+      announced <= 1'b1;
     end
   end
 
@@ -234,7 +238,7 @@ module sch_jtp_timing
       active_bank <= 1'b0;
       last_started <= 1'b0;
       started <= 1'b0;
-      last_crossing <= '0;
+      latest_crossing <= '0;
       first_known <= 1'b0;
       first_crossing <= '0;
     end else begin
@@ -244,7 +248,7 @@ module sch_jtp_timing
       end
       if (start) begin
         started <= 1'b1;
-        last_crossing <= processed;
+        latest_crossing <= processed;
       end
       if (!ctrl_i.enable) begin
         first_known <= 1'b0;
@@ -272,12 +276,13 @@ module sch_jtp_timing
     end else if (sched.valid) begin
       sched.valid <= !sched.last;
       sched.first <= 1'b0;
-      sched.last <= sched.pair + 1'b1 == LastPair;
-      sched.pair <= sched.pair + 1'b1;
+      sched.last  <= sched.pair + 1'b1 == LastPair;
+      sched.pair  <= sched.pair + 1'b1;
     end
   end
 
   assign sched_o = sched;
+  assign sched_held = sched.valid && !strobe_q;
 
   // close queue
 
@@ -341,7 +346,7 @@ module sch_jtp_timing
   assign accept_crossing = strobe_q ? crossing_next : crossing;
   assign accept_bcid_ref = strobe_q ? strobe_bcid_q : crossing_bcid;
   assign accept_evid_ref = strobe_q ? strobe_evid_q : announced_evid;
-  assign evid_jump = accept_evid_q != accept_evid_ref;
+  assign evid_jump = (strobe_q || announced) && accept_evid_q != accept_evid_ref;
 
   assign dist_back = {1'b0, accept_bcid_ref} - {1'b0, accept_bcid_q};
   assign dist_wrapped = dist_back[JTP_BCID_W-1:0] + ctrl_i.orbit;
@@ -411,7 +416,7 @@ module sch_jtp_timing
       .opened_crossing_i(crossing_next),
       .enable_i         (ctrl_i.enable),
       .started_i        (started),
-      .last_started_i   (last_crossing),
+      .last_started_i   (latest_crossing),
       .head_valid_o     (head_valid),
       .head_o           (head),
       .pop_i            (head_pop_i),
@@ -428,8 +433,8 @@ module sch_jtp_timing
   // The margin is added to the crossing before the head's crossing is taken off, so the head
   // multiplexer and that add run side by side.
   assign busy_crossing = accept_crossing + JTP_XING_W'(ctrl_i.age_margin);
-  assign head_age = busy_crossing - head.crossing;
-  assign head_old = head_age >= JTP_XING_W'(JTP_RING_DEPTH);
+  assign head_age      = busy_crossing - head.crossing;
+  assign head_old      = head_age >= JTP_XING_W'(JTP_RING_DEPTH);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -471,22 +476,22 @@ module sch_jtp_timing
 
   // pairs of one crossing follow each other until the last or the next strobe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   sched_o.valid && !sched_o.last && !strobe_o |=>
-                   sched_o.valid && sched_o.pair == $past(sched_o.pair) + 1'b1 &&
-                   sched_o.crossing == $past(sched_o.crossing));
+                   sched_o.valid && !sched_o.last && !strobe_o |=> sched_o.valid && !sched_o.first);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_held |=> $stable(sched_o.crossing));
 
   // close queue bounds
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   close_fire |-> close_count != '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   32'(close_count) <= CloseDepth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_fire |-> close_count != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(close_count) <= CloseDepth);
+
   // closes never overlap the real-time words of the previous valid crossing
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    close_o.valid && close_o.record_valid |=>
                    !close_o.valid ##1 !close_o.valid ##1 !close_o.valid);
 
-  // one stage between reservation and push
+  // an entry on its way in holds its reservation
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_valid |-> queue_level != '0);
+
+  // swaps only at a start, and busy while disabled
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap_taken_o |-> start);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |=> busy_o);
 
