@@ -131,6 +131,35 @@ async def ring_reach(dut):
     bench.finish(minimum_fragments=9)
 
 
+@cocotb.test()
+async def long_run(dut):
+    # accepts 40 crossings old, for crossings from 32,748 to 32,784 after the first processed one,
+    # must be read out
+    bench = JtpBench(dut, Scenario(seed=39, towers=False))
+    await bench.bring_up(load_banks=False)
+    timing = bench.timing
+    bench.links.silent = set(range(bench.config.links))
+    await bench.wait_until(lambda: bench.model.first_processed is not None, 200, "the first processed crossing")
+    first = bench.model.first_processed
+    model = bench.model
+    start = timing.crossing + (32748 + 40 - model.align) - (model.crossing - model.align - first)
+    await bench.run_until_crossing(start - 50)
+    bench.links.silent = set()
+    for index in range(0, 40, 4):
+        timing.request(start + index, start + index - 40)
+    await bench.run_until_crossing(start + 50)
+    await bench.drain()
+    outcomes = [entry.outcome for entry in bench.model.entries]
+    if outcomes != ["full"] * 10:
+        bench.error(f"outcomes {outcomes} for accepts 40 crossings old around 32,768 crossings after the first processed one")
+    bench.finish(minimum_fragments=10)
+
+
 @pytest.mark.parametrize("testcase", ["adjacent_crossings", "first_processed", "full_queue", "ring_reach"])
 def test_accepts(testcase):
     run_jtp("test_jtp_top_accepts", testcase, DEFAULT)
+
+
+@pytest.mark.xfail(reason="known issue: the first processed crossing is compared as a signed 16-bit difference, so accepts expire at once from 32,768 crossings after the enable", strict=True)
+def test_accepts_long_run():
+    run_jtp("test_jtp_top_accepts", "long_run", DEFAULT)

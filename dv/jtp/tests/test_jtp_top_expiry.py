@@ -46,5 +46,29 @@ async def expiry_ages(dut):
     bench.finish(minimum_fragments=len(outcomes))
 
 
+@cocotb.test()
+async def early_strobes_at_reach(dut):
+    # an accept for a crossing 503 old, taken before the next strobe, after which strobes come
+    # every two cycles, so newer crossings reach its ring slots while its tower rows are read
+    bench = JtpBench(dut, Scenario(seed=43, honor_busy=False, towers=True))
+    bench.check_sent = False
+    await bench.bring_up()
+    timing = bench.timing
+    await bench.run_until_crossing(timing.crossing + 520)
+    for round in range(4):
+        start = timing.crossing + 4
+        timing.request(start, start - (REACH - 9), offset=0)
+        for crossing in range(start, start + 12 + 2 * round):
+            timing.irregular(crossing, period=2 + round % 2)
+        await bench.run_until_crossing(start + 40)
+    await bench.drain()
+    bench.finish(minimum_fragments=4)
+
+
 def test_expiry_ages():
     run_jtp("test_jtp_top_expiry", "expiry_ages", DEFAULT)
+
+
+@pytest.mark.xfail(reason="known issue: strobes closer than eight cycles let a newer crossing overwrite a ring row that a fragment taken just before expiry still reads", strict=True)
+def test_early_strobes_at_reach():
+    run_jtp("test_jtp_top_expiry", "early_strobes_at_reach", DEFAULT)

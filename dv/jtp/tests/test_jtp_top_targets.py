@@ -47,7 +47,7 @@ def report(name: str, figures: dict):
 def readout_latencies(bench: JtpBench) -> list[int]:
     latencies = []
     for cycle, entry, words in bench.fragment_log:
-        if entry is not None:
+        if entry is not None and entry.outcome == "full":
             accepted = bench.accept_cycles.get(entry.evid)
             if accepted is not None:
                 latencies.append(cycle - accepted)
@@ -102,8 +102,12 @@ async def rate(dut):
         "p99_9_cycles": figure,
         "max_cycles": max(latencies) if latencies else None,
     }
+    expired = [entry for entry in bench.model.entries if entry.outcome != "full"]
+    figures["not_whole"] = len(expired)
     report("rate", figures)
     bench.dut._log.info(f"rate target: {figures}")
+    if expired:
+        bench.error(f"{len(expired)} accepts without a whole fragment")
     if busy or bench.timing.vetoed:
         bench.error(f"busy_o high for {busy} cycles at {RATE_MHZ} MHz")
     if figure is None or figure > READOUT_LIMIT:
