@@ -66,6 +66,8 @@ feature is missing, and no data corruption or hang is known.
        passes (``make pnr PNR_BUILD=output``). A second run of the whole
        reduced block was not made.
    * - Jet trigger processor: readout ring reads under irregular strobes
+       (``test_jtp_top_expiry::test_early_strobes_at_reach``, failing,
+       marked expected to fail)
      - The expiry age of 504 crossings leaves eight crossings for the ring
        reads of a fragment, which end within 64 cycles of its take (header,
        record read, four record words and one tower row a link, each ring
@@ -73,8 +75,23 @@ feature is missing, and no data corruption or hang is known.
        cycles apart, which the timing unit counts as timing errors, close
        eight crossings in fewer cycles, so an entry taken just before its
        expiry could read a tower row that a newer crossing has overwritten.
-       The top-level assertion on readout ring reads fires in that case. No
-       test takes an entry at the edge of expiry under irregular strobes.
+       The top-level assertion on readout ring reads fires in that case, as
+       it does in the test, where an accept for a crossing 503 old is taken
+       before the next strobe and strobes then come every two or three cycles.
+   * - Jet trigger processor: accepts expire from 32,768 crossings after the
+       first processed crossing (``test_jtp_top_accepts::test_accepts_long_run``
+       and ``make jtp-isolation``, failing, the test marked expected to fail)
+     - An accept expires at once when its crossing comes before the first
+       crossing F processed since reset or since the enable, compared as a
+       signed 16-bit difference. From 32,768 crossings after F (about 0.8 ms)
+       every recent crossing compares as before F, so every accept expires at
+       once for the next 32,768 crossings, and so on while the block runs. In
+       the test, accepts for crossings 32,748 to 32,784 after F give five whole
+       fragments and then five expired ones, and the full isolation run of
+       80,000 crossings lost 856 of 2,035 accepts. The timing unit follows the
+       specification. Applying the rule only while fewer than 504 crossings
+       have been processed since F would remove it and needs a change of the
+       specification.
    * - Jet trigger processor: tower tables in flops
      - The specification keeps both banks' tower tables in flops, reset to
        zero: 4,224 bits at 16 links, one register array by name in the
