@@ -78,23 +78,16 @@ feature is missing, and no data corruption or hang is known.
        The top-level assertion on readout ring reads fires in that case, as
        it does in the test, where an accept for a crossing 503 old is taken
        before the next strobe and strobes then come every two or three cycles.
-   * - Jet trigger processor: accepts expire from 32,768 crossings after the
-       first processed crossing (``test_jtp_top_accepts::test_accepts_long_run``
-       and ``make jtp-isolation``, failing, the test marked expected to fail)
-     - An accept expires at once when its crossing comes before the first
-       crossing F processed since reset or since the enable, compared as a
-       signed 16-bit difference. From 32,768 crossings after F (about 0.8 ms)
-       every recent crossing compares as before F, so every accept expires at
-       once for the next 32,768 crossings, and so on while the block runs. In
-       the test, accepts for crossings 32,748 to 32,784 after F give five whole
-       fragments and then five expired ones, and the full isolation run of
-       80,000 crossings lost 856 of 2,035 accepts. The timing unit follows the
-       specification. Applying the rule only while fewer than 504 crossings
-       have been processed since F would remove it and needs a change of the
-       specification.
    * - Jet trigger processor: tower tables in flops
      - The specification keeps both banks' tower tables in flops, reset to
        zero: 4,224 bits at 16 links, one register array by name in the
        synthesized netlist. The timing script of ``make synth`` refuses flop
        arrays over 4,096 bits, so a synthesis of the jet trigger processor
        must exempt this array with that reason.
+   * - Gate-level runs not repeated (``make gl-test``, ``make gl-reset``)
+     - Both passed on the layout build's netlist from before the RAM read
+       hold registers were removed. They need that netlist synthesized again
+       by the layout flow, and ``make gl-test`` takes about an hour, so they
+       have not been run since. The macro path of the wrappers without the
+       hold registers has been simulated only in Verilator at RTL, with the
+       macro models of ``dv/gl/``.
