@@ -374,6 +374,7 @@ class JtpModel:
         self.last_strobe_bcid = None
         self.announced = None
         self.first_processed = None
+        self.past_first = False
         self.last_started = None
         self.current = None
         self.in_flight = []
@@ -582,6 +583,7 @@ class JtpModel:
                     self.expire_unstarted(cycle)
                 if not was and self.enable:
                     self.first_processed = None
+                    self.past_first = False
             elif address == REG_ORBIT:
                 self.orbit = data & 0xFFF
             elif address == REG_ALIGN:
@@ -704,6 +706,9 @@ class JtpModel:
         for link in self.links:
             if link.joining and signed(self.crossing - self.align - link.first) >= 0:
                 link.joining = False
+
+        if self.first_processed is not None and signed(self.crossing - self.first_processed) >= EXPIRE_AGE:
+            self.past_first = True
 
         for entry in self.queue:
             if entry.expired_cycle is None and entry.seen is None and signed(self.crossing - entry.crossing) >= EXPIRE_AGE:
@@ -867,7 +872,7 @@ class JtpModel:
             self.counters["evid_mismatch"].add(cycle, optional=maybe)
             self.sticky[STICKY_JUMP].sets.append((cycle, cycle, maybe))
         first = self.first_processed if self.first_processed is not None else wrap(self.crossing + 1 - self.align)
-        if dist >= EXPIRE_AGE or before(crossing, first):
+        if dist >= EXPIRE_AGE or (not self.past_first and before(crossing, first)):
             entry.expired_cycle = cycle
             entry.certain_expiry = True
         elif crossing in self.written:

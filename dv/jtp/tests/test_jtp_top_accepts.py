@@ -160,6 +160,5 @@ def test_accepts(testcase):
     run_jtp("test_jtp_top_accepts", testcase, DEFAULT)
 
 
-@pytest.mark.xfail(reason="known issue: the first processed crossing is compared as a signed 16-bit difference, so accepts expire at once from 32,768 crossings after the enable", strict=True)
 def test_accepts_long_run():
     run_jtp("test_jtp_top_accepts", "long_run", DEFAULT)

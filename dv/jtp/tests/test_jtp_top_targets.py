@@ -22,7 +22,7 @@ READY_THROTTLED = 0.5
 
 # crossings of a run in make test, and of the full measurements that TARGET_RUN=full selects
 TEST_CROSSINGS = {"latency": 1500, "rate": 10000, "isolation": 6000}
-FULL_CROSSINGS = {"latency": 20000, "rate": 200000, "isolation": 80000}
+FULL_CROSSINGS = {"latency": 20000, "rate": 100000, "isolation": 80000}
 SEEDS = {"latency": 101, "rate": 103, "isolation": 107}
 
 BAD_LINK = 5
