@@ -78,6 +78,25 @@ feature is missing, and no data corruption or hang is known.
        The top-level assertion on readout ring reads fires in that case, as
        it does in the test, where an accept for a crossing 503 old is taken
        before the next strobe and strobes then come every two or three cycles.
+   * - Jet trigger processor: readout timing judged within bounds
+     - The specification leaves open when the readout takes an entry. The
+       system model of ``dv/jtp`` assumes that the readout takes an entry
+       within 16 cycles of the first cycle in which it could, after the ring
+       reads of the previous fragment (at most three cycles a word), and that
+       the output holds at most four words beyond its 64-word FIFO. Busy, the
+       queue level in ``STATUS``, drops on a full queue and expiry near the
+       ring's reach are judged only where these bounds decide them, and an
+       accept that may have met a full queue is settled by the next header.
+       Counters, sticky bits and status fields are accepted within four
+       cycles of their event.
+   * - Jet trigger processor: cases the top-level tests do not drive
+     - The specification does not say whether a strobe right after an
+       ignored strobe is also ignored, whether ``FRAMES`` counts frames before
+       the first strobe after reset (the model accepts either count), which
+       BCID an accept before the first strobe after reset is measured from,
+       or whether an ignored strobe announces an event ID. The tests never
+       send three strobes in consecutive cycles, an accept before the first
+       strobe while enabled, or a new event ID on an ignored strobe.
    * - Jet trigger processor: tower tables in flops
      - The specification keeps both banks' tower tables in flops, reset to
        zero: 4,224 bits at 16 links, one register array by name in the

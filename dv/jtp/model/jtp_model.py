@@ -332,12 +332,10 @@ class JtpModel:
     def __init__(self, config: BuildConfig):
         self.config = config
         self.errors = []
-        self.notes = []
         self.old_entries = []
         self.records = []
         self.rt_expected = {}
         self.rings = [[None] * RING_DEPTH for _ in range(config.links)]
-        self.record_ring = [None] * RING_DEPTH
         self.transfers = []
         self.fragments_seen = 0
         self.status_log = deque(maxlen=64)
@@ -387,7 +385,6 @@ class JtpModel:
         self.open_entries = []
         self.done_words = 0
         self.last_seen = None
-        self.version = 0
         self.suppressed = 0
         self.undecided = 0
 
@@ -406,8 +403,6 @@ class JtpModel:
     def reset(self, cycle: int):
         # rst_ni low from this cycle: records and real-time words of later cycles never happen
         if not self.in_reset:
-            for processing in self.in_flight:
-                self.notes.append(f"crossing {processing.crossing} lost in reset")
             self.in_flight = []
             self.rt_expected = {c: word for c, word in self.rt_expected.items() if c <= cycle}
             for entry in self.queue:
@@ -475,7 +470,6 @@ class JtpModel:
             changed = True
 
         if changed:
-            self.version += 1
             self.log_status(cycle)
 
     # registers
@@ -823,7 +817,6 @@ class JtpModel:
     def write_record(self, processing: Processing):
         self.in_flight.remove(processing)
         cycle = self.cycle
-        self.record_ring[processing.crossing % RING_DEPTH] = processing
         self.records.append(processing)
         self.written[processing.crossing] = processing
         self.counters["processed"].add(cycle)
@@ -883,12 +876,6 @@ class JtpModel:
         self.queue.append(entry)
 
     # queue occupancy and the readout
-    def transferred_before(self, cycle: int) -> int:
-        count = len(self.transfers)
-        while count and self.transfers[count - 1] >= cycle:
-            count -= 1
-        return count
-
     def full_words(self, entry: Entry) -> int:
         return 1 + RECORD_WORDS + (self.config.links if entry.towers else 0)
 

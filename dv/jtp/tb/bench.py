@@ -1,11 +1,10 @@
 import random
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from jtp.model import jtp_algo
 from jtp.model.jtp_algo import BankSettings
 from jtp.model.jtp_model import (
     BANK_BASE,

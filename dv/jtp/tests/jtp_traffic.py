@@ -13,7 +13,7 @@ from jtp.model.jtp_model import (
     TABLE_BASE,
     TABLE_STRIDE,
 )
-from jtp.tb.bench import JtpBench, random_bank
+from jtp.tb.bench import JtpBench
 
 
 def add_link_faults(bench: JtpBench, rate: float = 0.01):

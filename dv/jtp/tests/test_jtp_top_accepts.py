@@ -1,7 +1,7 @@
 import cocotb
 import pytest
 
-from jtp.model.jtp_model import CTRL_ENABLE, CTRL_TOWERS, REG_ALIGN, REG_CTRL, REG_STICKY
+from jtp.model.jtp_model import CTRL_ENABLE, REG_ALIGN, REG_CTRL, REG_STICKY
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, run_jtp
 

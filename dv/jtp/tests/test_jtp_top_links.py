@@ -1,7 +1,7 @@
 import cocotb
 import pytest
 
-from jtp.model.jtp_model import LINK_CTRL, LINK_HEALTH, LINK_STUCK, REG_LIVE
+from jtp.model.jtp_model import LINK_CTRL, LINK_HEALTH, REG_LIVE
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, LINKS_8, run_jtp
 
