@@ -49,14 +49,9 @@ feature is missing, and no data corruption or hang is known.
        therefore not known. The output arbiter laid out alone at the same size
        passes (``make pnr PNR_BUILD=output``). A second run of the whole
        reduced block was not made.
-   * - Gate-level runs not repeated (``make gl-test``, ``make gl-reset``)
-     - Both passed on the layout build's netlist from before the RAM read
-       hold registers were removed. They need that netlist synthesized again
-       by the layout flow, and ``make gl-test`` takes about an hour, so they
-       have not been run since. The macro path of the wrappers without the
-       hold registers has been simulated only in Verilator at RTL, with the
-       macro models of ``dv/gl/``.
    * - Jet trigger processor: readout ring reads under irregular strobes
+       (``test_jtp_top_expiry::test_early_strobes_at_reach``, failing,
+       marked expected to fail)
      - The expiry age of 504 crossings leaves eight crossings for the ring
        reads of a fragment, which end within 64 cycles of its take (header,
        record read, four record words and one tower row a link, each ring
@@ -64,11 +59,38 @@ feature is missing, and no data corruption or hang is known.
        cycles apart, which the timing unit counts as timing errors, close
        eight crossings in fewer cycles, so an entry taken just before its
        expiry could read a tower row that a newer crossing has overwritten.
-       The top-level assertion on readout ring reads fires in that case. No
-       test takes an entry at the edge of expiry under irregular strobes.
+       The top-level assertion on readout ring reads fires in that case, as
+       it does in the test, where an accept for a crossing 503 old is taken
+       before the next strobe and strobes then come every two or three cycles.
+   * - Jet trigger processor: readout timing judged within bounds
+     - The specification leaves open when the readout takes an entry. The
+       system model of ``dv/jtp`` assumes that the readout takes an entry
+       within 16 cycles of the first cycle in which it could, after the ring
+       reads of the previous fragment (at most three cycles a word), and that
+       the output holds at most four words beyond its 64-word FIFO. Busy, the
+       queue level in ``STATUS``, drops on a full queue and expiry near the
+       ring's reach are judged only where these bounds decide them, and an
+       accept that may have met a full queue is settled by the next header.
+       Counters, sticky bits and status fields are accepted within four
+       cycles of their event.
+   * - Jet trigger processor: cases the top-level tests do not drive
+     - The specification does not say whether a strobe right after an
+       ignored strobe is also ignored, whether ``FRAMES`` counts frames before
+       the first strobe after reset (the model accepts either count), which
+       BCID an accept before the first strobe after reset is measured from,
+       or whether an ignored strobe announces an event ID. The tests never
+       send three strobes in consecutive cycles, an accept before the first
+       strobe while enabled, or a new event ID on an ignored strobe.
    * - Jet trigger processor: tower tables in flops
      - The specification keeps both banks' tower tables in flops, reset to
        zero: 4,224 bits at 16 links, one register array by name in the
        synthesized netlist. The timing script of ``make synth`` refuses flop
        arrays over 4,096 bits, so a synthesis of the jet trigger processor
        must exempt this array with that reason.
+   * - Gate-level runs not repeated (``make gl-test``, ``make gl-reset``)
+     - Both passed on the layout build's netlist from before the RAM read
+       hold registers were removed. They need that netlist synthesized again
+       by the layout flow, and ``make gl-test`` takes about an hour, so they
+       have not been run since. The macro path of the wrappers without the
+       hold registers has been simulated only in Verilator at RTL, with the
+       macro models of ``dv/gl/``.

@@ -320,6 +320,8 @@ class Entry:
     last_cycle: int | None = None
     maybe: bool = False
     lost_maybe: bool = False
+    previous: object = None
+    words_before: int = 0
 
     def describe(self) -> str:
         return f"accept {self.index} (cycle {self.cycle}, crossing {self.crossing}, BCID {self.bcid}, event ID 0x{self.evid:06x})"
@@ -330,12 +332,10 @@ class JtpModel:
     def __init__(self, config: BuildConfig):
         self.config = config
         self.errors = []
-        self.notes = []
         self.old_entries = []
         self.records = []
         self.rt_expected = {}
         self.rings = [[None] * RING_DEPTH for _ in range(config.links)]
-        self.record_ring = [None] * RING_DEPTH
         self.transfers = []
         self.fragments_seen = 0
         self.status_log = deque(maxlen=64)
@@ -372,6 +372,7 @@ class JtpModel:
         self.last_strobe_bcid = None
         self.announced = None
         self.first_processed = None
+        self.past_first = False
         self.last_started = None
         self.current = None
         self.in_flight = []
@@ -381,7 +382,9 @@ class JtpModel:
         self.written = {}
         self.entries = []
         self.transfers = []
-        self.version = 0
+        self.open_entries = []
+        self.done_words = 0
+        self.last_seen = None
         self.suppressed = 0
         self.undecided = 0
 
@@ -400,8 +403,6 @@ class JtpModel:
     def reset(self, cycle: int):
         # rst_ni low from this cycle: records and real-time words of later cycles never happen
         if not self.in_reset:
-            for processing in self.in_flight:
-                self.notes.append(f"crossing {processing.crossing} lost in reset")
             self.in_flight = []
             self.rt_expected = {c: word for c, word in self.rt_expected.items() if c <= cycle}
             for entry in self.queue:
@@ -469,7 +470,6 @@ class JtpModel:
             changed = True
 
         if changed:
-            self.version += 1
             self.log_status(cycle)
 
     # registers
@@ -577,6 +577,7 @@ class JtpModel:
                     self.expire_unstarted(cycle)
                 if not was and self.enable:
                     self.first_processed = None
+                    self.past_first = False
             elif address == REG_ORBIT:
                 self.orbit = data & 0xFFF
             elif address == REG_ALIGN:
@@ -700,6 +701,9 @@ class JtpModel:
             if link.joining and signed(self.crossing - self.align - link.first) >= 0:
                 link.joining = False
 
+        if self.first_processed is not None and signed(self.crossing - self.first_processed) >= EXPIRE_AGE:
+            self.past_first = True
+
         for entry in self.queue:
             if entry.expired_cycle is None and entry.seen is None and signed(self.crossing - entry.crossing) >= EXPIRE_AGE:
                 entry.expired_cycle = cycle
@@ -813,7 +817,6 @@ class JtpModel:
     def write_record(self, processing: Processing):
         self.in_flight.remove(processing)
         cycle = self.cycle
-        self.record_ring[processing.crossing % RING_DEPTH] = processing
         self.records.append(processing)
         self.written[processing.crossing] = processing
         self.counters["processed"].add(cycle)
@@ -862,7 +865,7 @@ class JtpModel:
             self.counters["evid_mismatch"].add(cycle, optional=maybe)
             self.sticky[STICKY_JUMP].sets.append((cycle, cycle, maybe))
         first = self.first_processed if self.first_processed is not None else wrap(self.crossing + 1 - self.align)
-        if dist >= EXPIRE_AGE or before(crossing, first):
+        if dist >= EXPIRE_AGE or (not self.past_first and before(crossing, first)):
             entry.expired_cycle = cycle
             entry.certain_expiry = True
         elif crossing in self.written:
@@ -873,12 +876,6 @@ class JtpModel:
         self.queue.append(entry)
 
     # queue occupancy and the readout
-    def transferred_before(self, cycle: int) -> int:
-        count = len(self.transfers)
-        while count and self.transfers[count - 1] >= cycle:
-            count -= 1
-        return count
-
     def full_words(self, entry: Entry) -> int:
         return 1 + RECORD_WORDS + (self.config.links if entry.towers else 0)
 
@@ -912,11 +909,12 @@ class JtpModel:
         return full, full
 
     def seen_words(self, bound: int) -> int:
-        return sum(self.size_bounds(entry)[bound] for entry in self.entries if entry.seen is not None)
+        # words of the fragments whose header has shown, kept as a running sum for speed
+        return self.done_words + sum(self.size_bounds(entry)[bound] for entry in self.open_entries)
 
     def latest_take(self, entry: Entry, words_before: int) -> int | None:
         # the cycle by which the readout has taken an entry whose record is written
-        previous = [other for other in self.entries[: entry.index] if other.seen is not None and other.outcome != "dropped"]
+        previous = [entry.previous] if entry.previous is not None else []
         possible = max(entry.record_cycle, entry.cycle) + 1
         room = self.room_cycle(words_before + self.full_words(entry), self.config.out_fifo_depth)
         if room is None:
@@ -929,10 +927,9 @@ class JtpModel:
     def taken_for_sure(self, waiting: list, cycle: int) -> int:
         # entries at the head that the readout has taken by now at the latest
         words = self.seen_words(1)
-        seen = [entry for entry in self.entries if entry.seen is not None]
         latest = None
-        if seen:
-            latest = seen[-1].seen + READ_CYCLES_A_WORD * self.size_bounds(seen[-1])[1]
+        if self.last_seen is not None:
+            latest = self.last_seen.seen + READ_CYCLES_A_WORD * self.size_bounds(self.last_seen)[1]
         count = 0
         for entry in waiting:
             size = self.full_words(entry)
@@ -1022,6 +1019,9 @@ class JtpModel:
                     continue
                 entry.maybe = False
                 entry.seen = cycle
+                entry.previous = self.last_seen
+                self.last_seen = entry
+                self.open_entries.append(entry)
                 self.queue.remove(entry)
                 return entry
         self.error(f"fragment header 0x{word:032x} with no accept outstanding")
@@ -1041,7 +1041,7 @@ class JtpModel:
         expired_possible = entry.expired_cycle is not None and entry.expired_cycle < seen
         full_possible = entry.record_cycle is not None and entry.record_cycle < seen and not entry.certain_expiry
         if full_possible and expired_possible:
-            words_before = sum(other.words for other in self.entries[: entry.index] if other.seen is not None)
+            words_before = entry.words_before
             take = self.earliest_take(entry, words_before)
             if take is None or take > entry.expired_cycle:
                 full_possible = False
@@ -1067,7 +1067,11 @@ class JtpModel:
             return False
         self.fragments_seen += 1
         entry.last_cycle = cycle
+        entry.words_before = self.done_words
         entry.words = len(words)
+        if entry in self.open_entries:
+            self.open_entries.remove(entry)
+        self.done_words += len(words)
         outcomes = self.fragment_outcomes(entry)
         for name, expected in outcomes:
             if expected == words:

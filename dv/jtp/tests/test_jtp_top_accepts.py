@@ -1,7 +1,7 @@
 import cocotb
 import pytest
 
-from jtp.model.jtp_model import CTRL_ENABLE, CTRL_TOWERS, REG_CTRL, REG_STICKY
+from jtp.model.jtp_model import CTRL_ENABLE, REG_ALIGN, REG_CTRL, REG_STICKY
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, run_jtp
 
@@ -47,8 +47,11 @@ async def first_processed(dut):
     await bench.configure_links()
     await bench.run_until_crossing(3 * align + 10)
 
-    # disable, then enable again with accepts for crossings around the new first one
+    # disable, change the alignment, then enable again with accepts for crossings around the
+    # new first one
     await bench.write(REG_CTRL, 0)
+    await bench.write(REG_ALIGN, align + 2)
+    align += 2
     await bench.wait_cycles(80)
     start = timing.crossing + 1
     for crossing in range(start, start + 3 * align):
@@ -128,6 +131,34 @@ async def ring_reach(dut):
     bench.finish(minimum_fragments=9)
 
 
+@cocotb.test()
+async def long_run(dut):
+    # accepts 40 crossings old, for crossings from 32,748 to 32,784 after the first processed one,
+    # must be read out
+    bench = JtpBench(dut, Scenario(seed=39, towers=False))
+    await bench.bring_up(load_banks=False)
+    timing = bench.timing
+    bench.links.silent = set(range(bench.config.links))
+    await bench.wait_until(lambda: bench.model.first_processed is not None, 200, "the first processed crossing")
+    first = bench.model.first_processed
+    model = bench.model
+    start = timing.crossing + (32748 + 40 - model.align) - (model.crossing - model.align - first)
+    await bench.run_until_crossing(start - 50)
+    bench.links.silent = set()
+    for index in range(0, 40, 4):
+        timing.request(start + index, start + index - 40)
+    await bench.run_until_crossing(start + 50)
+    await bench.drain()
+    outcomes = [entry.outcome for entry in bench.model.entries]
+    if outcomes != ["full"] * 10:
+        bench.error(f"outcomes {outcomes} for accepts 40 crossings old around 32,768 crossings after the first processed one")
+    bench.finish(minimum_fragments=10)
+
+
 @pytest.mark.parametrize("testcase", ["adjacent_crossings", "first_processed", "full_queue", "ring_reach"])
 def test_accepts(testcase):
     run_jtp("test_jtp_top_accepts", testcase, DEFAULT)
+
+
+def test_accepts_long_run():
+    run_jtp("test_jtp_top_accepts", "long_run", DEFAULT)
