@@ -54,7 +54,7 @@ COVERAGE_DIR := build/coverage
 
 test:
 	$(if $(filter 1,$(COVERAGE)),rm -rf $(COVERAGE_DIR))
-	SCH_COVERAGE=$(COVERAGE) $(PYTEST) dv/tests -n $(JOBS) --dist worksteal
+	SCH_COVERAGE=$(COVERAGE) $(PYTEST) dv/tests dv/jtp/tests -n $(JOBS) --dist worksteal
 
 test-coverage:
 	$(MAKE) test COVERAGE=1
@@ -90,6 +90,7 @@ jtp-latency jtp-rate jtp-isolation:
 
 mutants:
 	$(VENV)/bin/python dv/mutants/run.py --jobs $(JOBS)
+	$(VENV)/bin/python dv/mutants/run.py --block jtp --jobs $(JOBS)
 
 SYNTH_DIR := build/synth
 SYNTH_FLOW = $(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
@@ -100,6 +101,16 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	TMPDIR=/tmp $(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
+
+# the jet trigger processor at its default build
+JTP_SYNTH_DIR := build/jtp-synth
+JTP_SYNTH_FLOW = $(MAKE) -C $(JTP_SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/jtp_config.mk
+
+.PHONY: jtp-synth
+jtp-synth:
+	mkdir -p $(JTP_SYNTH_DIR)
+	TMPDIR=/tmp $(JTP_SYNTH_FLOW) synth
+	$(JTP_SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 
 # each unit as its own top at the default configuration
 SYNTH_UNITS := sch_trigger_sync sch_link_ingress sch_event_builder sch_scheduler sch_feeder \

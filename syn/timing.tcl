@@ -67,8 +67,13 @@ puts "largest register arrays:"
 foreach {name bits} $largest {
   puts [format "  %6d %s" $bits $name]
 }
+# a config may name arrays that must stay in flops, with its reason there
+set flop_arrays {}
+if {[info exists ::env(SCH_FLOP_ARRAYS)]} {
+  set flop_arrays $::env(SCH_FLOP_ARRAYS)
+}
 foreach {name bits} $largest {
-  if {$bits > 4096} {
+  if {$bits > 4096 && [lsearch -exact $flop_arrays $name] < 0} {
     puts "error: $name holds $bits bits in flops"
     exit 1
   }

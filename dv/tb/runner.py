@@ -89,9 +89,11 @@ def run(
     if not sources:
         raise ValueError("no sources to build")
 
-    # the cover points import sch_pkg, so builds without it get none
+    # Coverage is measured for the readout engine, so builds of the jet trigger processor count
+    # none. The cover points import sch_pkg, so builds without it get none either.
+    coverage = COVERAGE and not any(source.name == "sch_jtp_pkg.sv" for source in sources)
     build_args = list(BUILD_ARGS)
-    if COVERAGE:
+    if coverage:
         build_args += COVERAGE_ARGS
         if any(source.name == "sch_pkg.sv" for source in sources):
             sources += sorted(COVER_POINTS.glob("*.sv"))
@@ -109,7 +111,7 @@ def run(
 
     simulator = cocotb_runner.get_runner("verilator")
     control_files = [cocotb_runner.VerilatorControlFile(WAIVERS)]
-    if COVERAGE:
+    if coverage:
         control_files.append(cocotb_runner.VerilatorControlFile(COVERAGE_WAIVERS))
     if ports_only:
         simulator = PortsOnlyVerilator()
@@ -145,7 +147,7 @@ def run(
         python_path.append(os.environ["PYTHONPATH"])
 
     plusargs = list(plusargs or [])
-    if COVERAGE:
+    if coverage:
         COVERAGE_ROOT.mkdir(parents=True, exist_ok=True)
         plusargs.append(f"+verilator+coverage+file+{COVERAGE_ROOT / build_dir.name}-{run_dir.name}.dat")
 
