@@ -97,7 +97,8 @@ Crossings and strobes
 ---------------------
 
 The block counts strobes in a 16-bit crossing counter K, which is zero after
-reset, so the first strobe opens crossing 1. The strobe that makes the counter
+reset, so the first strobe opens crossing 1. Until the first strobe, K and its
+BCID B are zero. The strobe that makes the counter
 K opens the interval of crossing K, which lasts until the next strobe. All
 crossing arithmetic is modulo 2^16, and "a before b" means that the signed
 16-bit difference a − b is negative.
@@ -109,9 +110,11 @@ modulo the orbit length. The first strobe after reset is never irregular. An
 irregular strobe still opens a crossing. It sets the sticky timing-error bit
 and increments the timing-error counter.
 
-A strobe in the cycle right after another strobe is ignored. It opens no
-crossing and closes no interval, and it counts as a timing error. The next
-strobe is judged against the strobe before it.
+A strobe in the cycle right after a strobe that opened a crossing is ignored.
+It opens no crossing, closes no interval and announces no event ID, and it
+counts as a timing error. The next strobe is judged against the strobe before
+it, so of strobes in three consecutive cycles the first and the third are
+taken.
 
 Strobe and accept BCIDs must be below the orbit length.
 
@@ -366,7 +369,8 @@ increments the lost-accept counter and sets the sticky accept-lost bit, and
 the next queued accept carries the accepts-lost flag. The accept's event ID is
 compared with the event ID that the most recent strobe announced (the
 same-cycle strobe, if any), and a difference sets the event-ID-jump flag, the
-sticky bit and the counter. The tower-readout bit in force in the accept's
+sticky bit and the counter. Before the first strobe after reset no event ID
+has been announced and no jump is flagged. The tower-readout bit in force in the accept's
 cycle is kept with the entry.
 
 An entry is expired, and stays so, when any of these holds:
@@ -582,7 +586,7 @@ Offset   Name            Access  Reset         Fields
 0x0C     LINK_STATUS     RO      0             0 active, 1 quarantined, 2 joining, 3 forced,
                                                4 stuck, 5 score, 31:16 score
 0x10     LINK_CLEAN      RO      0             15:0 clean run, 31:16 first usable crossing S
-0x20     FRAMES          RO      0             frames received
+0x20     FRAMES          RO      0             frames received since reset
 0x24     ERRORS          RO      0             errored crossings while enabled
 0x28     QUARANTINES     RO      0             entries into quarantine
 =======  ==============  ======  ============  ==================================================
