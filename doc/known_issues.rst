@@ -74,19 +74,20 @@ feature is missing, and no data corruption or hang is known.
        Counters, sticky bits and status fields are accepted within four
        cycles of their event.
    * - Jet trigger processor: cases the top-level tests do not drive
-     - The specification does not say whether a strobe right after an
-       ignored strobe is also ignored, whether ``FRAMES`` counts frames before
-       the first strobe after reset (the model accepts either count), which
-       BCID an accept before the first strobe after reset is measured from,
-       or whether an ignored strobe announces an event ID. The tests never
-       send three strobes in consecutive cycles, an accept before the first
-       strobe while enabled, or a new event ID on an ignored strobe.
-   * - Jet trigger processor: tower tables in flops
-     - The specification keeps both banks' tower tables in flops, reset to
-       zero: 4,224 bits at 16 links, one register array by name in the
-       synthesized netlist. The timing script of ``make synth`` refuses flop
-       arrays over 4,096 bits, so a synthesis of the jet trigger processor
-       must exempt this array with that reason.
+     - The top-level tests never send three strobes in consecutive cycles, an
+       accept before the first strobe after reset while enabled, or a new
+       event ID on an ignored strobe. The timing unit's own test sends the
+       first two.
+   * - Jet trigger processor: jet position of a narrow deposit
+     - A jet is placed where S3 is a local maximum, and equal S3 values are
+       ordered by position alone, as the specification states. A single tower
+       at (c, r) gives nine equal S3 values, so its jet is placed at
+       (c - 1, r - 1), and a deposit whose first such position lies in the
+       environment gives no jet in this processor. The neighbouring
+       processor, whose core holds that position, reports it. Ordering equal
+       S3 values by the centre tower first would place the jet on the
+       deposit and needs a change of the specification, the window engine
+       and the model.
    * - Gate-level runs not repeated (``make gl-test``, ``make gl-reset``)
      - Both passed on the layout build's netlist from before the RAM read
        hold registers were removed. They need that netlist synthesized again

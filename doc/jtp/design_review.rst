@@ -1,0 +1,125 @@
+Design review
+=============
+
+The plan of the jet trigger processor was reviewed before design work by a
+reviewer who had only the requirements, the plan and the parts of the readout
+engine's plan that it reuses. The specification was then worked through
+against the same kind of cases before the units were written. Each finding
+gives the failing case, its severity, the fix that the design carries and the
+test that covers it. Tests are in ``dv/jtp/tests`` and run in ``make test``.
+
+Review of the plan
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Link 0 with d = 0 loses the frame of crossing k. The missing row of k
+       and the frame of k + 1 then meet in one cycle, which is also link 0's
+       processing read, and a one-row write register loses one of them.
+     - high
+     - Rows are written when the strobe closes the interval, one row a link
+       a crossing, so a missing row and a frame never meet. The row waits in
+       a write register until the first cycle that is not the link's
+       processing read, and that read takes a row still waiting from the
+       register.
+     - ``test_jtp_top_links::test_links[write_buffer]``,
+       ``test_jtp_top_links::test_write_buffer_8_links``
+   * - 2
+     - The DAQ stalls about 500 crossings. The head accept is at age
+       509 7/8 when FIFO room appears, and links 14 and 15 are read after
+       their slot has been overwritten by a newer crossing.
+     - high
+     - Entries expire at the ring's reach less eight crossings (504), and an
+       assertion checks that a fragment's ring reads end within that margin.
+     - ``test_jtp_top_expiry::test_expiry_ages``,
+       ``test_jtp_top_accepts::test_accepts[ring_reach]``
+   * - 3
+     - A masked tower stuck at 1023, or a quarantined link sending 1023,
+       keeps its saturation bit and forces every window around it to full
+       scale on every crossing.
+     - high
+     - A tower is saturated only when its raw value is 1023 and it was not
+       zeroed.
+     - ``test_jtp_top_processing::test_processing[stuck_next_to_deposits]``,
+       ``[flooded_link]``, ``[disabled_link]`` and ``[masked_towers]``,
+       ``test_jtp_algo_model::test_masked_and_unused_full_scale_towers_vanish``
+   * - 4
+     - An accept soon after reset names a crossing whose slot was never
+       written. A modular test serves stale data, and a test since reset
+       waits until expiry and blocks every later accept.
+     - high
+     - An accept for a crossing before the first crossing processed since
+       reset or since the global enable is expired at once.
+     - ``test_jtp_top_accepts::test_accepts[first_processed]``
+   * - 5
+     - An early strobe at cycle 5 of a crossing's processing leaves the
+       sorter waiting for column pairs that never come, and the next
+       crossing merges into the same lists.
+     - medium
+     - A crossing whose next strobe comes fewer than eight cycles after its
+       own is cut. Its record is written invalid at the fixed time with no
+       real-time words, and the first column pair of every crossing starts
+       fresh lists.
+     - ``test_jtp_top_timing::test_timing[irregular_strobes]``
+
+Review of the specification
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 6
+     - Strobes in two consecutive cycles give links 0 and 1 a processing read
+       in every cycle, so their row write never finds a free cycle and the
+       next row overwrites it.
+     - high
+     - A strobe in the cycle after a taken strobe is ignored and counted as a
+       timing error.
+     - ``test_jtp_top_timing::test_timing[strobe_pairs]``
+   * - 7
+     - A bank swapped away from is written at once, while crossings that use
+       it are still in the processing path, so one crossing sees settings from
+       two writes.
+     - high
+     - Bank writes are refused while the bank is active, while a swap is
+       armed, and for 32 cycles after the strobe that swapped away from it.
+     - ``test_jtp_top_banks``
+   * - 8
+     - The global enable is cleared with accepts queued for crossings whose
+       processing has not started. Processing stops, their records are never
+       written and the readout waits for them forever.
+     - high
+     - Clearing the enable expires every queued entry whose processing has
+       not started.
+     - ``test_jtp_top_accepts``
+   * - 9
+     - Tower readout of a link that is disabled or quarantined ships a row
+       that may predate an enable or a delay change, or was never written
+       since reset.
+     - medium
+     - Tower words of links in the record's inactive-link mask, and of
+       invalid records, carry zero towers and status.
+     - ``test_jtp_top_readout``
+   * - 10
+     - The alignment latency changed while processing runs skips or repeats
+       crossings, so a skipped crossing's slot holds a record 512 crossings
+       old.
+     - high
+     - ``ALIGN`` is refused while the global enable is set and whenever an
+       enabled link's delay is not below it, and accepts before the first
+       crossing processed since the enable expire.
+     - ``test_jtp_top_registers``
