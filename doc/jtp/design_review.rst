@@ -97,7 +97,9 @@ Review of the specification
      - high
      - Bank writes are refused while the bank is active, while a swap is
        armed, and for 32 cycles after the strobe that swapped away from it.
-     - ``test_jtp_top_banks``
+     - ``test_jtp_top_banks::test_banks[swap_under_traffic]``,
+       ``test_jtp_regs_unit`` (writes completing 31 and 32 cycles after the
+       swap)
    * - 8
      - The global enable is cleared with accepts queued for crossings whose
        processing has not started. Processing stops, their records are never
@@ -105,7 +107,7 @@ Review of the specification
      - high
      - Clearing the enable expires every queued entry whose processing has
        not started.
-     - ``test_jtp_top_accepts``
+     - ``test_jtp_top_accepts::test_accepts[first_processed]``
    * - 9
      - Tower readout of a link that is disabled or quarantined ships a row
        that may predate an enable or a delay change, or was never written
@@ -113,7 +115,8 @@ Review of the specification
      - medium
      - Tower words of links in the record's inactive-link mask, and of
        invalid records, carry zero towers and status.
-     - ``test_jtp_top_readout``
+     - ``test_jtp_top_links::test_links[quarantine_and_rejoin]``,
+       ``test_jtp_top_random::test_random``, both with tower readout
    * - 10
      - The alignment latency changed while processing runs skips or repeats
        crossings, so a skipped crossing's slot holds a record 512 crossings
@@ -122,4 +125,5 @@ Review of the specification
      - ``ALIGN`` is refused while the global enable is set and whenever an
        enabled link's delay is not below it, and accepts before the first
        crossing processed since the enable expire.
-     - ``test_jtp_top_registers``
+     - ``test_jtp_top_registers::test_registers[refusals]``,
+       ``test_jtp_top_accepts::test_accepts[first_processed]``
