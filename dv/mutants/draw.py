@@ -47,7 +47,21 @@ UNITS = {
 }
 
 # the jet trigger processor's units, its own table
-JTP_UNITS = {}
+JTP_FRONT_TEST = "dv/jtp/tests/test_jtp_front_unit.py::test_jtp_timing[16]"
+JTP_PROC_TEST = "dv/jtp/tests/test_jtp_proc_unit.py::test_proc_chain[16-6]"
+JTP_UNITS = {
+    "sch_jtp_link_ingress": "dv/jtp/tests/test_jtp_front_unit.py::test_jtp_link_ingress[5]",
+    "sch_jtp_timing": JTP_FRONT_TEST,
+    "sch_jtp_accept_queue": JTP_FRONT_TEST,
+    "sch_jtp_tower_prep": JTP_PROC_TEST,
+    "sch_jtp_window": JTP_PROC_TEST,
+    "sch_jtp_sorter": JTP_PROC_TEST,
+    "sch_jtp_merge": JTP_PROC_TEST,
+    "sch_jtp_record": JTP_PROC_TEST,
+    "sch_jtp_readout": "dv/jtp/tests/test_jtp_readout_unit.py::test_jtp_readout_unit",
+    "sch_jtp_regs": "dv/jtp/tests/test_jtp_regs_unit.py::test_jtp_regs_unit",
+    "sch_jtp_top": "dv/jtp/tests/test_jtp_top_random.py::test_random[l8_k4]",
+}
 
 BLOCKS = {
     "rod": {"rtl": "rtl", "table": TABLE, "units": UNITS, "prefix": "M"},
