@@ -1,4 +1,10 @@
-# Schelde-ROD
+# Schelde
+
+Schelde is calorimeter back-end IP in two blocks that share one clock, one
+timing interface and their RAM, FIFO and reset wrappers. Schelde-ROD is the
+readout engine and Schelde-JTP the clustering and jet trigger processor.
+
+## Schelde-ROD
 
 Schelde-ROD is a calorimeter readout engine for the back-end readout ASIC of a
 hadronic calorimeter. It takes one frame per bunch crossing from each of up to
@@ -20,7 +26,7 @@ fixed-point optimal filtering, and sends one fragment per live link on a
  APB ─► registers and counters                                            (oldest accept first)
 ```
 
-## Features
+### Features
 
 - 4 to 16 links, 6 to 12 channels a link, windows of 5 to 9 samples (7 by
   default), samples of 10 to 12 bits and one or two filter pipelines, set by
@@ -54,15 +60,69 @@ channels, maximum window 9, 10-bit samples, two pipelines) and 4/6/5/10/1,
 16/6/9/10/1, 12/8/6/12/1, 7/11/7/11/2, 6/12/9/12/1, 4/6/5/10/2 and
 16/12/9/12/2 (links, channels, maximum window, sample width, pipelines).
 
+## Schelde-JTP
+
+Schelde-JTP is a clustering and jet trigger processor. Every bunch crossing it
+takes twelve trigger-tower energies from each of up to 16 tower links, finds
+clusters and jets in the grid of towers at a fixed latency, and sends a record
+of the best objects, threshold multiplicities and the total energy on a
+real-time output. The record of every crossing is kept in a ring of 512
+crossings, and on each trigger accept the block reads the record, and
+optionally the accepted crossing's towers, out on a 128-bit AXI4-Stream.
+
+```
+ link[l] frame ─► link ingress[l] ─► tower ring[l], 512 rows ──────────────────┐
+                     │ health          │ links 2c, 2c+1 in cycle c             │
+ strobe ─► timing ───┴─────────────────┤                                       │
+                                       ▼                                       │
+                          tower prep (banked cuts, masks)                      │
+                                       ▼                                       │
+                          window engine (S3, S5, local maxima)                 │
+                                       ▼                                       │
+                          sorter (top K, multiplicities, total)                │
+                                       ▼                                       │
+                          record stage ─► real-time output                     │
+                                       └─► record ring, 512 rows ─┐            │
+ accept ─► accept queue, 16 entries ───────────────────────► readout ◄─────────┘
+                                                              └─► AXI4-Stream
+ APB ─► registers, two banks of settings and tower tables, counters
+```
+
+- 8 to 16 links (grid columns, even) and top-K depth 4 to 8, set by one build
+  parameter `CFG` of type `sch_jtp_cfg_t`.
+- A 512-crossing tower ring a link with arrival delay, BCID check, frame-error,
+  missing and second-frame detection, error score, stuck-link detection,
+  quarantine and rejoin after a clean run.
+- Processing of every crossing in L/2 cycles without dead time: tower prep,
+  3x3 and 5x5 sums, cluster and jet local maxima with one fixed tie order,
+  isolation, top-K lists merged in one cycle, sixteen threshold
+  multiplicities, overflow flags and the total energy.
+- The record of a crossing on the real-time output from L/2 + 16 cycles after
+  its strobe, and in a record ring for readout.
+- Two banks of trigger settings and tower tables, swapped at a named BCID,
+  with writes only to an idle bank.
+- A 16-entry accept queue with expiry at the ring's reach less eight
+  crossings, readout of the record and the tower rows into a 64-word output
+  FIFO in register-file macros, and busy from the queue level and the oldest
+  accept's age.
+
+The ports, algorithm, record and fragment formats and registers are specified
+in `doc/jtp/interface.rst`, and the design review is `doc/jtp/design_review.rst`.
+The software register header is `sw/sch_jtp_regs.h`. The RTL is in `rtl/jtp/`
+with the file list `rtl/jtp/sch_jtp_top.f`, and the model and tests are in
+`dv/jtp/`.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog sources and the file list `sch_top.f` |
-| `dv/` | cocotb testbench, Python reference model, tests, proofs, mutants and gate-level models |
-| `doc/` | specification, design review, performance, coverage, known issues |
+| `rtl/` | readout engine sources and the file list `sch_top.f`, with the shared wrappers |
+| `rtl/jtp/` | jet trigger processor sources and the file list `sch_jtp_top.f` |
+| `dv/` | readout engine testbench, Python reference model, tests, proofs, mutants and gate-level models |
+| `dv/jtp/` | jet trigger processor testbench, Python reference model, tests and mutant table |
+| `doc/`, `doc/jtp/` | specification and design review of each block, performance, coverage, known issues |
 | `syn/` | elaboration, synthesis and layout configuration, constraints and report checks |
-| `sw/` | register header |
+| `sw/` | register headers `sch_regs.h` and `sch_jtp_regs.h` |
 
 ## Running
 
@@ -75,12 +135,12 @@ SymbiYosys, eqy, Python 3.11 and cocotb 2.1, and for the targets outside
 | Target | What it does |
 |---|---|
 | `make ci` | `lint`, `elab`, the test suite once with coverage, `formal`, `mutants`, then `coverage` |
-| `make lint` | Verilator `-Wall` and slang at the default and the smallest build |
-| `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
-| `make test` | unit and top-level cocotb tests with assertions on (`COVERAGE=1` collects coverage) |
+| `make lint` | Verilator `-Wall` and slang at the readout engine's default and smallest builds and at three jet trigger builds (16/6, 8/4, 16/8 links/top-K) |
+| `make elab` | Yosys elaboration of both blocks, no latch, loop, undriven or multiply driven net |
+| `make test` | unit and top-level cocotb tests of both blocks with assertions on (`COVERAGE=1` collects the readout engine's coverage) |
 | `make coverage` | line, branch and cover-point figures of the last `make test COVERAGE=1` |
 | `make formal` | SymbiYosys proofs, and their harnesses in Verilator on random inputs |
-| `make mutants` | the mutant table run against the test that must catch each mutant |
+| `make mutants` | each block's mutant table run against the test that must catch each mutant |
 | `make accuracy` | accuracy of the filter pipeline against the float64 model |
 | `make rate` | latency at a 1 MHz Poisson accept rate, 5,000 accepts, and full raw readout; fails on a missed target |
 | `make isolation` | latency and output shares with one bad, hot link and the output at 50%; fails on a missed target |
@@ -88,6 +148,8 @@ SymbiYosys, eqy, Python 3.11 and cocotb 2.1, and for the targets outside
 | `make synth-units` | each unit synthesized and timed alone at the default build |
 | `make pnr` | layout of the reduced build, `PNR_BUILD=output` for the output arbiter alone |
 | `make gl-test`, `make gl-reset` | the layout build's netlist in Icarus: one top-level test, and reset from x |
+| `make jtp-latency`, `make jtp-rate`, `make jtp-isolation` | the jet trigger processor's targets, long runs that fail on a miss |
+| `make jtp-synth` | ASAP7 synthesis of the jet trigger processor's default build and setup timing at the slow corner |
 
 Tests and mutants run `JOBS` at a time, the number of cores unless given.
 
