@@ -16,7 +16,15 @@ SMALL := LINKS=4 CHANNELS=6 MAX_WINDOW=5 SAMPLE_W=10 PIPES=1
 VERILATOR_LINT := verilator --lint-only -Wall $(WAIVERS) -F $(FILE_LIST)
 SLANG := slang -q -Werror -F $(FILE_LIST)
 
-.PHONY: ci lint elab test test-coverage accuracy formal coverage rate isolation mutants
+# jet trigger processor builds as links/top-K, through a wrapper with integer parameters
+JTP_FILE_LIST := rtl/jtp/sch_jtp_top.f
+JTP_BUILDS := 16/6 8/4 16/8
+JTP_VERILATOR_LINT := verilator --lint-only -Wall $(WAIVERS) -F $(JTP_FILE_LIST) syn/sch_jtp_build.sv \
+  --top-module sch_jtp_build
+JTP_SLANG := slang -q -Werror -F $(JTP_FILE_LIST) syn/sch_jtp_build.sv --top sch_jtp_build
+
+.PHONY: ci lint elab test test-coverage accuracy formal coverage rate isolation mutants jtp-latency jtp-rate \
+  jtp-isolation
 
 # the suite runs once, with coverage, and the coverage step reports from its data
 ci: lint elab test-coverage formal mutants coverage
@@ -26,18 +34,27 @@ lint:
 	$(VERILATOR_LINT) $(TB_TOP) --top-module sch_tb_top $(addprefix -G,$(SMALL))
 	$(SLANG) --top sch_top
 	$(SLANG) $(TB_TOP) --top sch_tb_top $(addprefix -G ,$(SMALL))
+	for build in $(JTP_BUILDS); do \
+	  $(JTP_VERILATOR_LINT) -GLINKS=$${build%/*} -GTOP_K=$${build#*/} || exit 1; \
+	  $(JTP_SLANG) -G LINKS=$${build%/*} -G TOP_K=$${build#*/} || exit 1; \
+	done
 
 # read_slang ties undriven nets to x, which hides them from check, so slang looks for them first
 elab:
 	$(SLANG) -Wunassigned-variable -Wundriven-port --top sch_top
 	mkdir -p build
 	TMPDIR=/tmp yosys -q -l build/elab.log syn/elab.ys
+	for build in $(JTP_BUILDS); do \
+	  $(JTP_SLANG) -Wunassigned-variable -Wundriven-port -G LINKS=$${build%/*} -G TOP_K=$${build#*/} \
+	    || exit 1; \
+	done
+	TMPDIR=/tmp yosys -q -l build/jtp_elab.log syn/jtp_elab.ys
 
 COVERAGE_DIR := build/coverage
 
 test:
 	$(if $(filter 1,$(COVERAGE)),rm -rf $(COVERAGE_DIR))
-	SCH_COVERAGE=$(COVERAGE) $(PYTEST) dv/tests -n $(JOBS) --dist worksteal
+	SCH_COVERAGE=$(COVERAGE) $(PYTEST) dv/tests dv/jtp/tests -n $(JOBS) --dist worksteal
 
 test-coverage:
 	$(MAKE) test COVERAGE=1
@@ -67,8 +84,13 @@ rate:
 isolation:
 	TARGET_RUN=full $(PYTEST) dv/tests/test_top_targets.py::test_isolation -rA
 
+# the jet trigger processor's targets, with the figures in build/targets/jtp_*.json
+jtp-latency jtp-rate jtp-isolation:
+	TARGET_RUN=full $(PYTEST) "dv/jtp/tests/test_jtp_top_targets.py::test_target[$(@:jtp-%=%)]" -rA
+
 mutants:
 	$(VENV)/bin/python dv/mutants/run.py --jobs $(JOBS)
+	$(VENV)/bin/python dv/mutants/run.py --block jtp --jobs $(JOBS)
 
 SYNTH_DIR := build/synth
 SYNTH_FLOW = $(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
@@ -79,6 +101,16 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	TMPDIR=/tmp $(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
+
+# the jet trigger processor at its default build
+JTP_SYNTH_DIR := build/jtp-synth
+JTP_SYNTH_FLOW = $(MAKE) -C $(JTP_SYNTH_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/jtp_config.mk
+
+.PHONY: jtp-synth
+jtp-synth:
+	mkdir -p $(JTP_SYNTH_DIR)
+	TMPDIR=/tmp $(JTP_SYNTH_FLOW) synth
+	$(JTP_SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 
 # each unit as its own top at the default configuration
 SYNTH_UNITS := sch_trigger_sync sch_link_ingress sch_event_builder sch_scheduler sch_feeder \

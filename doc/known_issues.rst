@@ -11,54 +11,87 @@ feature is missing, and no data corruption or hang is known.
 
    * - Issue
      - Reason
-   * - Scheduler weights with few links on two pipelines
-       (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]``
-       and ``test_top_regrant::test_weights_two_pipelines``, failing, marked
-       expected to fail)
-     - A backlogged link stays bound to the pipeline that holds its events,
-       because it may change pipeline only when none of its events is left in
-       a feeder or a filter pipeline. A link is granted again only W + 5
-       cycles after its previous grant, so at C = 6 and W = 5 it takes at
-       most every other turn of its feeder. With weights 2, 1, 1 and 1 on two
-       pipelines the weight-2 link gets 0.254 at the top level against 0.40
-       (0.25 in the unit test). At C = 12 and W = 5 the same weights give
-       0.390 with M = 5 and 0.409 with M = 9, where a weight-1 link gets
-       0.184 (runs outside the committed tests). With four links on one
-       pipeline (0.400) and with sixteen links on two (0.1175 against
-       0.1176) the shares are within 5%. One design attempt was made. Meeting
-       the share needs a second outstanding grant per link on its own feeder,
-       with the builder showing its next complete event.
+   * - Pipeline use with few links on two pipelines
+       (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]``,
+       failing, marked expected to fail)
+     - A backlogged link keeps its pipeline until its last result has
+       reached the packer, which takes longer than a round when few links
+       share two pipelines. While a round is open a feeder is granted only to
+       links with credit, so the pipeline with the larger weight bound to it
+       paces the rounds. With weights 2, 1, 1 and 1 the shares meet the
+       weights, but the feeders take 5 of every 6 link events that they could
+       (83.4% against the test's 98%). Moving a link to the other pipeline
+       while its results drain would put it in two pipelines at once.
    * - Short rate run in ``make test`` (``test_top_targets::test_rate``,
        reported as expected to fail when the latency is above the target)
      - The short run measures 661 cycles at the 99.9th percentile over 1,009
        accepts, where that percentile is the second slowest accept. The full
-       run of ``make rate`` over 4,996 accepts measures 605 cycles and meets
-       the target.
-   * - Single-link streaming
-     - One backlogged link streams into its pipeline with no idle cycle only
-       when W + 5 <= C, because of the re-grant latency above. That holds at
-       the defaults (W = 7, C = 12).
-   * - Scheduler progress proof
-     - The SymbiYosys harness of the rewritten scheduler proves its safety
-       properties (one grant a cycle, a ready feeder, a complete event with
-       record room, no double grant of one slot, the bound-feeder rule, no
-       link in two pipelines, consistent counts). The earlier bound on the
-       wait of an eligible link was not carried over.
+       run of ``make rate`` over 4,996 accepts, which fails on a missed
+       target, measures 605 cycles and meets it.
+   * - Jet trigger processor: joining after a long clean run
+     - The joining bit clears when K - A - S, taken as a signed 16-bit
+       number, is zero or more, and at a rejoin S is the first crossing of the
+       clean run. A clean run of more than 32,767 crossings before the rejoin,
+       as after a long forced quarantine or an auto-rejoin set late, makes the
+       difference negative, so the link stays joining and unused until it
+       reaches zero, up to 32,768 crossings (about 0.8 ms). The link ingress
+       follows the specification here, and no test makes so long a run.
+       Clearing the joining bit at a rejoin after a run of 1,024 crossings or
+       more would remove the gap and needs a change of the specification.
    * - Layout of the units not complete (``make pnr`` fails)
      - The whole block is laid out unit by unit, because its layout build
        (4 links, 6 channels, W = 5, one pipeline) synthesizes to 293,370
        cells and the build machine routes about 60,000. Of the 13 units the
-       scheduler, the link ingress and the feeder pass. The phase stage
+       scheduler, the link ingress and the feeder pass, the scheduler in its
+       version from before the second grant of a link. The phase stage
        misses hold at the fast corner by 3.8 ps on its registered output
        ``valid_o`` (``make pnr-unit-phase``), in its one run, made with a
        hold margin of 20 ps before the margin was raised to 50 ps. The
        quality stage, the trigger synchronizer and the output arbiter were
-       stopped in detailed routing. All three had
-       no overflow and positive setup and hold slack at both corners after
-       global routing. The packer, the registers, the coefficient store, the
-       event builder and the multiply-accumulate and energy stages were not
-       laid out. An earlier layout of the whole layout build stopped in clock
+       stopped in detailed routing. All three had no overflow and positive
+       setup and hold slack at both corners after global routing. The
+       packer, the registers, the coefficient store, the event builder and
+       the multiply-accumulate and energy stages were not laid out. An earlier layout of the whole layout build stopped in clock
        tree synthesis.
+   * - Jet trigger processor: readout ring reads under irregular strobes
+       (``test_jtp_top_expiry::test_early_strobes_at_reach``, failing,
+       marked expected to fail)
+     - The expiry age of 504 crossings leaves eight crossings for the ring
+       reads of a fragment, which end within 64 cycles of its take (header,
+       record read, four record words and one tower row a link, each ring
+       read waiting at most two cycles). Strobes that come fewer than eight
+       cycles apart, which the timing unit counts as timing errors, close
+       eight crossings in fewer cycles, so an entry taken just before its
+       expiry could read a tower row that a newer crossing has overwritten.
+       The top-level assertion on readout ring reads fires in that case, as
+       it does in the test, where an accept for a crossing 503 old is taken
+       before the next strobe and strobes then come every two or three cycles.
+   * - Jet trigger processor: readout timing judged within bounds
+     - The specification leaves open when the readout takes an entry. The
+       system model of ``dv/jtp`` assumes that the readout takes an entry
+       within 16 cycles of the first cycle in which it could, after the ring
+       reads of the previous fragment (at most three cycles a word), and that
+       the output holds at most four words beyond its 64-word FIFO. Busy, the
+       queue level in ``STATUS``, drops on a full queue and expiry near the
+       ring's reach are judged only where these bounds decide them, and an
+       accept that may have met a full queue is settled by the next header.
+       Counters, sticky bits and status fields are accepted within four
+       cycles of their event.
+   * - Jet trigger processor: cases the top-level tests do not drive
+     - The top-level tests never send three strobes in consecutive cycles, an
+       accept before the first strobe after reset while enabled, or a new
+       event ID on an ignored strobe. The timing unit's own test sends the
+       first two.
+   * - Jet trigger processor: jet position of a narrow deposit
+     - A jet is placed where S3 is a local maximum, and equal S3 values are
+       ordered by position alone, as the specification states. A single tower
+       at (c, r) gives nine equal S3 values, so its jet is placed at
+       (c - 1, r - 1), and a deposit whose first such position lies in the
+       environment gives no jet in this processor. The neighbouring
+       processor, whose core holds that position, reports it. Ordering equal
+       S3 values by the centre tower first would place the jet on the
+       deposit and needs a change of the specification, the window engine
+       and the model.
    * - Gate-level test not repeated (``make gl-test``)
      - It passed on the layout build's netlist from before the RAM read hold
        registers were removed, and takes about an hour, so it has not been

@@ -99,15 +99,17 @@ Results
 -------
 
 Each target is measured with one seed at the default build, and each of the
-two make targets takes about a quarter of an hour. Other builds and seeds are
-not measured.
+two make targets takes about a quarter of an hour on an idle machine. Other
+builds and seeds are not measured. Both targets fail when a target or an
+invariant is missed.
 
 Rate
 ~~~~
 
 ``make rate`` runs the rate test and the full-raw test, each with 5,000
 planned accepts. The latencies below are in cycles from the accept to the last
-word of its last fragment.
+word of its last fragment. They were measured again after a link was allowed
+a second grant on its own feeder, and every figure came out as before.
 
 ========================================  =======  =====  =====  =====  ======  =====
 Run                                       Accepts  Mean   50th   99th   99.9th  Max
@@ -151,7 +153,8 @@ Isolation
 
 ``make isolation`` runs the baseline and the loaded run, each with 5,000
 planned accepts. Both runs issued 5,031 accepts, none held back by busy, so
-the two runs carry the same events.
+the two runs carry the same events. They were measured again after the change
+of the scheduler, and every figure came out as before.
 
 =========================================  ==============  =======================
 Figure                                     Baseline        Link 5 erroring and hot
@@ -410,7 +413,11 @@ phase       16,097  none                    1,989       +1,872.0  +56.0    +2,16
 ==========  ======  ======================  ==========  ========  =======  ========  =======  ===========
 
 The scheduler and the phase stage ran with a hold margin of 20 ps, before it
-was raised to 50 ps, and the other units with 50 ps. The ingress ran on the RAM
+was raised to 50 ps, and the other units with 50 ps. The scheduler was laid
+out before the change of ``sch_scheduler.sv`` that lets a link hold a second
+grant, so its result is that of the previous scheduler and must be repeated.
+The numbers of ``make synth-layout`` also predate that change and the matching
+change of the event builder. The ingress ran on the RAM
 wrappers without read hold registers, and the scheduler, feeder and phase stage
 contain no RAM. The phase stage misses hold at the fast corner by 3.8 ps on
 one endpoint (TNS -3.8 ps), its registered output ``valid_o``, which its 91 ps

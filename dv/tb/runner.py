@@ -11,12 +11,15 @@ from cocotb_tools.check_results import get_results
 ROOT = Path(__file__).resolve().parents[2]
 TOP_FILE_LIST = ROOT / "rtl" / "sch_top.f"
 TB_TOP = ROOT / "dv" / "tb" / "sch_tb_top.sv"
+JTP_FILE_LIST = ROOT / "rtl" / "jtp" / "sch_jtp_top.f"
+JTP_TB_TOP = ROOT / "dv" / "jtp" / "tb" / "sch_jtp_tb_top.sv"
 WAIVERS = ROOT / "rtl" / "lint" / "verilator.vlt"
 SIM_ROOT = ROOT / "build" / "sim"
 COVERAGE_ROOT = ROOT / "build" / "coverage"
 COVER_POINTS = ROOT / "dv" / "coverage"
 COVERAGE_WAIVERS = COVER_POINTS / "waivers.vlt"
 PYTHON_PATH = [ROOT / "dv" / "tests", ROOT / "dv"]
+JTP_PYTHON_PATH = [ROOT / "dv" / "jtp" / "tests", ROOT / "dv"]
 
 BUILD_JOBS = 2
 
@@ -78,6 +81,7 @@ def run(
     waves: bool = False,
     ports_only: bool = False,
     run_name: str | None = None,
+    python_path: list[Path] | None = None,
 ) -> None:
     parameters = dict(parameters or {})
     sources = read_file_list(file_list) if file_list else []
@@ -85,9 +89,11 @@ def run(
     if not sources:
         raise ValueError("no sources to build")
 
-    # the cover points import sch_pkg, so builds without it get none
+    # Coverage is measured for the readout engine, so builds of the jet trigger processor count
+    # none. The cover points import sch_pkg, so builds without it get none either.
+    coverage = COVERAGE and not any(source.name == "sch_jtp_pkg.sv" for source in sources)
     build_args = list(BUILD_ARGS)
-    if COVERAGE:
+    if coverage:
         build_args += COVERAGE_ARGS
         if any(source.name == "sch_pkg.sv" for source in sources):
             sources += sorted(COVER_POINTS.glob("*.sv"))
@@ -105,7 +111,7 @@ def run(
 
     simulator = cocotb_runner.get_runner("verilator")
     control_files = [cocotb_runner.VerilatorControlFile(WAIVERS)]
-    if COVERAGE:
+    if coverage:
         control_files.append(cocotb_runner.VerilatorControlFile(COVERAGE_WAIVERS))
     if ports_only:
         simulator = PortsOnlyVerilator()
@@ -136,12 +142,12 @@ def run(
 
     test_name = run_name or os.environ.get("PYTEST_CURRENT_TEST", test_module).split(" ")[0]
     run_dir = build_dir / re.sub(r"[^A-Za-z0-9_.-]+", "_", test_name)
-    python_path = [str(path) for path in PYTHON_PATH]
+    python_path = [str(path) for path in python_path or PYTHON_PATH]
     if os.environ.get("PYTHONPATH"):
         python_path.append(os.environ["PYTHONPATH"])
 
     plusargs = list(plusargs or [])
-    if COVERAGE:
+    if coverage:
         COVERAGE_ROOT.mkdir(parents=True, exist_ok=True)
         plusargs.append(f"+verilator+coverage+file+{COVERAGE_ROOT / build_dir.name}-{run_dir.name}.dat")
 
