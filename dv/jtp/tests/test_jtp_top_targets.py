@@ -128,7 +128,8 @@ async def isolation(dut):
     timing.plan_poisson(RATE_MHZ, first, last, latency=40, spread=0)
     await bench.run_until_crossing(first - 20)
     clean_latencies = set(bench.check_invariants())
-    bad_from = bench.model.crossing + 4
+    # the first crossing with the bad link's rows is processed about 4 + A strobes from now
+    bad_from = bench.cycle + 8 * (5 + bench.model.align)
     for crossing in range(timing.crossing + 1, last + 50):
         bench.links.faults[BAD_LINK].planned[crossing] = "frame_error"
     await bench.run_until_crossing(last)
@@ -140,7 +141,7 @@ async def isolation(dut):
     checked = 0
     zero_row = Row((0,) * 12)
     for processing in bench.model.records:
-        if not processing.valid or jtp_algo_before(processing.crossing, bad_from):
+        if not processing.valid or processing.start < bad_from:
             continue
         rows = list(processing.rows)
         rows[BAD_LINK] = zero_row
@@ -180,10 +181,6 @@ async def isolation(dut):
     if quarantines < 1:
         bench.error(f"link {BAD_LINK} was never quarantined")
     bench.finish(minimum_fragments=crossings("isolation") // 60)
-
-
-def jtp_algo_before(a: int, b: int) -> bool:
-    return ((a - b) % 65536) >= 32768
 
 
 @pytest.mark.parametrize("testcase", ["latency", "rate", "isolation"])
