@@ -1,0 +1,107 @@
+Performance
+===========
+
+The jet trigger processor's targets are measured by the top-level testbench
+of ``dv/jtp`` against its reference model. Each target has a short run in
+``make test`` and a long run behind its own make target, and both fail when a
+target is missed. The figures of the last runs are written to
+``build/targets/jtp_*.json``.
+
+Targets
+-------
+
+==========  ==================================================================
+Target      Requirement
+==========  ==================================================================
+Latency     Every crossing processed, one record a crossing at one latency, at
+            most 32 cycles from the strobe that starts its processing to its
+            last real-time word, for any occupancy.
+Rate        A 1 MHz Poisson accept rate with tower readout on and TREADY high:
+            no busy, and the last fragment word within 200 cycles of the
+            accept at the 99.9th percentile.
+Isolation   One link erroring on every crossing, then quarantined, with the
+            output at 50%: every record equals the model with that link's
+            towers zeroed, the real-time latency unchanged, and no accepted
+            crossing lost.
+==========  ==================================================================
+
+Results
+-------
+
+All runs are at the default build (16 links, top-K 6).
+
+==========  ========================  ================================================  =====================
+Target      Run                       Result                                            Make target
+==========  ========================  ================================================  =====================
+Latency     20,095 crossings,         one record every valid crossing, 27 cycles from   ``make jtp-latency``
+            link errors, up to every  the strobe to the last word on every one
+            core tower over threshold
+Rate        100,000 crossings,        99.9th percentile 89 cycles, longest 94 cycles,   ``make jtp-rate``
+            2,596 accepts             no busy cycle, no expired fragment
+Isolation   6,000 crossings, 145      6,043 records equal to the model with link 5      ``make test``
+            accepts                   zeroed, latency 27 cycles before and after its
+                                      quarantine, 145 of 145 fragments whole
+==========  ========================  ================================================  =====================
+
+The long isolation run (``make jtp-isolation``, 80,000 crossings) first
+passed with a check that compared only the 47,275 records before its crossing
+counter passed 32,768, because of a wrap in the test's own record filter. The
+run was repeated with the filter fixed and did not finish before the figures
+were written, so the long isolation run has no complete result.
+
+The real-time latency is fixed by the design at L/2 + 19 cycles from the
+strobe to the last word. The processing result of a crossing is complete
+L/2 + 12 cycles after its strobe, three cycles before the record stage needs
+it.
+
+Synthesis and timing
+--------------------
+
+``make jtp-synth`` synthesizes the default build in the stock ASAP7 flow and
+times it at the slow corner at 320 MHz, before placement, as the readout
+engine's ``make synth`` does. It was run once, on the RTL before the last
+change to the timing unit (the bounded test of accepts against the first
+processed crossing, 14 lines).
+
+==================================  ==============================================
+Figure (``make jtp-synth``)          Result
+==================================  ==============================================
+Standard cells                      207,028
+Flops                               26,425
+Macros                              32 ``fakeram_256x128`` (tower rings),
+                                    4 ``fakeram7_256x256`` (record ring),
+                                    2 ``fakeregfile_64x64`` (output FIFO)
+Standard cell area                  27,026 um^2
+Macro area                          56,584 um^2
+Worst setup slack, as synthesized   +1,584.7 ps
+Worst setup slack, buffered         +1,755.3 ps
+Total negative slack                0 ps
+==================================  ==============================================
+
+The two banks' tower tables are 4,224 bits of flops, because tower prep reads
+24 entries of a table in every cycle. ``syn/jtp_config.mk`` exempts them from
+the flow's check on flop arrays over 4,096 bits with that reason.
+
+Worst path ending in each unit, as synthesized:
+
+========================  ==========
+Unit                      Slack (ps)
+========================  ==========
+Link ingress              +1,584.7
+Tower ring macros         +2,499.0
+Timing                    +1,804.5
+Accept queue              +1,932.0
+Tower prep                +2,393.2
+Window engine             +2,097.7
+Sorter                    +2,598.8
+Sorter, cluster list      +2,374.3
+Sorter, jet list          +2,382.3
+Record stage              +2,767.9
+Record ring macros        +2,588.0
+Readout                   +2,205.4
+Output FIFO macros        +2,767.0
+Registers                 +1,755.3
+Top                       +2,216.9
+========================  ==========
+
+No path needed a change of the RTL. The block has not been laid out.

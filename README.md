@@ -157,8 +157,12 @@ Tests and mutants run `JOBS` at a time, the number of cores unless given.
 ## Measured results
 
 Each figure names the make target that measured it. The targets are those of
-the requirements. Details are in `doc/accuracy.rst`, `doc/performance.rst`
-and `doc/coverage.rst`.
+the requirements.
+
+### Schelde-ROD
+
+Details are in `doc/accuracy.rst`, `doc/performance.rst` and
+`doc/coverage.rst`.
 
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -179,9 +183,8 @@ and `doc/coverage.rst`.
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer and arbiter) | proved | 6 of 6 by unbounded induction | `make formal` |
 | Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
 
-`bash .ci/run` took 22 minutes on eight cores (105 tests passed, 3 expected
-failures). The filter pipeline has a latency of 29 cycles and 69 multipliers at
-a maximum window of 9.
+The filter pipeline has a latency of 29 cycles and 69 multipliers at a
+maximum window of 9.
 
 The block is laid out unit by unit, each unit alone at the layout build (4
 links, 6 channels, maximum window 5, 10-bit samples, one pipeline), because
@@ -190,6 +193,21 @@ RAM read hold registers) and a build machine with 24 GB routes about 60,000.
 `make synth-layout` synthesizes the whole layout build, and its netlist is the
 one that `make gl-test` and `make gl-reset` simulate. The results of each unit
 are in `doc/performance.rst`.
+
+### Schelde-JTP
+
+Details are in `doc/jtp/performance.rst`.
+
+| Quantity | Requirement | Measured | Make target |
+|---|---|---|---|
+| Real-time latency, strobe to last word, every crossing | at most 32 cycles | 27 cycles on every one of 20,095 crossings | `make jtp-latency` |
+| Readout at 1 MHz with tower readout, 99.9th percentile | 200 cycles | 89 cycles over 2,596 accepts, longest 94 | `make jtp-rate` |
+| Busy at 1 MHz | none | none | `make jtp-rate` |
+| Isolation: one link erroring then quarantined, output at 50% | records equal the model with the link zeroed, latency unchanged, no accept lost | met over 6,043 records and 145 accepts; the long run has no complete result | `make test` |
+| Setup slack at 320 MHz, slow corner, default build, before placement | 0 or more | +1,584.7 ps as synthesized, +1,755.3 ps after buffering | `make jtp-synth` |
+| Cells, flops, macros and area, default build | | 207,028 cells, 26,425 flops, 38 macros, 83,610 um^2 | `make jtp-synth` |
+| Records and fragments against the model | bit-exact | bit-exact in every top-level test, at 16/6, 8/4 and 16/8 links/top-K | `make test` |
+| Mutants caught | 30, at most 2 waived | 28 killed, 1 waived, 1 replaced after it did not build | `make mutants` |
 
 ## Known issues
 
