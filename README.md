@@ -207,7 +207,7 @@ Details are in `doc/jtp/performance.rst`.
 | Setup slack at 320 MHz, slow corner, default build, before placement | 0 or more | +1,584.7 ps as synthesized, +1,755.3 ps after buffering | `make jtp-synth` |
 | Cells, flops, macros and area, default build | | 207,028 cells, 26,425 flops, 38 macros, 83,610 um^2 | `make jtp-synth` |
 | Records and fragments against the model | bit-exact | bit-exact in every top-level test, at 16/6, 8/4 and 16/8 links/top-K | `make test` |
-| Mutants caught | 30, at most 2 waived | 28 killed, 1 waived, 1 replaced after it did not build | `make mutants` |
+| Mutants caught | 30, at most 2 waived | 29 killed, 1 waived (a row that did not build was replaced) | `make mutants` |
 
 ## Known issues
 
