@@ -541,16 +541,16 @@ Two banks hold the trigger settings and the tower tables. Bank b's settings
 are at 0x200 + 0x80 b, and its tower table at 0x800 + 0x400 b. All reset to
 zero.
 
-=============  ==================  =========================================================
-Offset         Name                Fields
-=============  ==================  =========================================================
-0x00           CLUSTER_SEED        9:0 cluster seed, tower counts
-0x04           JET_SEED            14:0 jet seed, on E5
-0x08           ISOLATION           7:0 fraction f in sixteenths, 29:16 offset o
-0x20 + 4i      JET_THRESHOLD_i     14:0 threshold of jet multiplicity i (i 0 to 7)
-0x40 + 4i      CLUSTER_THRESHOLD_i 13:0 threshold of cluster multiplicity i, 31 isolated only
-0x30 l + 4 r   tower table entry   9:0 noise cut, 16 mask, of the tower of link l, row r
-=============  ==================  =========================================================
+=============  ====================  ==========================================================
+Offset         Name                  Fields
+=============  ====================  ==========================================================
+0x00           CLUSTER_SEED          9:0 cluster seed, tower counts
+0x04           JET_SEED              14:0 jet seed, on E5
+0x08           ISOLATION             7:0 fraction f in sixteenths, 29:16 offset o
+0x20 + 4i      JET_THRESHOLD_i       14:0 threshold of jet multiplicity i (i 0 to 7)
+0x40 + 4i      CLUSTER_THRESHOLD_i   13:0 threshold of cluster multiplicity i, 31 isolated only
+0x30 l + 4 r   tower table entry     9:0 noise cut, 16 mask, of the tower of link l, row r
+=============  ====================  ==========================================================
 
 Tower table entries of links at or above L are unmapped.
 

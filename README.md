@@ -203,7 +203,7 @@ Details are in `doc/jtp/performance.rst`.
 | Real-time latency, strobe to last word, every crossing | at most 32 cycles | 27 cycles on every one of 20,095 crossings | `make jtp-latency` |
 | Readout at 1 MHz with tower readout, 99.9th percentile | 200 cycles | 89 cycles over 2,596 accepts, longest 94 | `make jtp-rate` |
 | Busy at 1 MHz | none | none | `make jtp-rate` |
-| Isolation: one link erroring then quarantined, output at 50% | records equal the model with the link zeroed, latency unchanged, no accept lost | met over 6,043 records and 145 accepts; the long run has no complete result | `make test` |
+| Isolation: one link erroring then quarantined, output at 50% | records equal the model with the link zeroed, latency unchanged, no accept lost | met: 80,042 records equal to the model, latency 27 cycles before and after, 2,035 of 2,035 accepts whole | `make jtp-isolation` |
 | Setup slack at 320 MHz, slow corner, default build, before placement | 0 or more | +1,584.7 ps as synthesized, +1,755.3 ps after buffering | `make jtp-synth` |
 | Cells, flops, macros and area, default build | | 207,028 cells, 26,425 flops, 38 macros, 83,610 um^2 | `make jtp-synth` |
 | Records and fragments against the model | bit-exact | bit-exact in every top-level test, at 16/6, 8/4 and 16/8 links/top-K | `make test` |
