@@ -153,6 +153,9 @@ SymbiYosys, eqy, Python 3.11 and cocotb 2.1, and for the targets outside
 | `make jtp-synth` | ASAP7 synthesis of the jet trigger processor's default build and setup timing at the slow corner |
 
 Tests and mutants run `JOBS` at a time, the number of cores unless given.
+`bash .ci/run` took 30 minutes on eight cores: 238 tests passed and 3 are
+expected failures (listed in `doc/known_issues.rst`), and the 60 mutants of
+both tables were caught, proved equivalent or waived as their tables say.
 
 ## Measured results
 
