@@ -77,11 +77,6 @@ feature is missing, and no data corruption or hang is known.
        accept that may have met a full queue is settled by the next header.
        Counters, sticky bits and status fields are accepted within four
        cycles of their event.
-   * - Jet trigger processor: cases the top-level tests do not drive
-     - The top-level tests never send three strobes in consecutive cycles, an
-       accept before the first strobe after reset while enabled, or a new
-       event ID on an ignored strobe. The timing unit's own test sends the
-       first two.
    * - Jet trigger processor: jet position of a narrow deposit
      - A jet is placed where S3 is a local maximum, and equal S3 values are
        ordered by position alone, as the specification states. A single tower

@@ -405,8 +405,8 @@ class JtpModel:
         if not self.in_reset:
             self.in_flight = []
             self.rt_expected = {c: word for c, word in self.rt_expected.items() if c <= cycle}
-            for entry in self.queue:
-                if entry.seen is None:
+            for entry in self.queue + self.open_entries:
+                if entry.outcome is None:
                     entry.outcome = "reset"
             self.old_entries += self.entries
             self.entries = []

@@ -207,6 +207,7 @@ class JtpBench:
                 self.in_reset = True
                 self.release_cycle = None
                 sink.reset()
+                self.header_entries = []
                 self.rt.current = None
                 model.reset(cycle)
                 timing.double_cycle = None
