@@ -370,6 +370,7 @@ class JtpModel:
         self.strobes = 0
         self.last_strobe = None
         self.last_strobe_bcid = None
+        self.short_strobes = deque(maxlen=256)
         self.announced = None
         self.first_processed = None
         self.past_first = False
@@ -677,6 +678,8 @@ class JtpModel:
             if period != STROBE_PERIOD or strobe_bcid != (self.last_strobe_bcid + 1) % self.orbit:
                 self.counters["timing_errors"].add(cycle)
                 self.sticky[STICKY_TIMING].sets.append((cycle, cycle))
+            if period < STROBE_PERIOD:
+                self.short_strobes.append(cycle)
             if self.current is not None and period < STROBE_PERIOD:
                 self.current.cut = True
                 if self.current.valid:
@@ -879,6 +882,10 @@ class JtpModel:
     def full_words(self, entry: Entry) -> int:
         return 1 + RECORD_WORDS + (self.config.links if entry.towers else 0)
 
+    def ring_reads(self, entry: Entry) -> int:
+        # the record, then one row a link, from the cycle after the take
+        return 1 + (self.config.links if entry.towers else 0)
+
     def earliest_take(self, entry: Entry, words_before: int) -> int | None:
         # first cycle in which the readout could take the entry as a whole fragment
         if entry.record_cycle is None:
@@ -1041,13 +1048,20 @@ class JtpModel:
         expired_possible = entry.expired_cycle is not None and entry.expired_cycle < seen
         full_possible = entry.record_cycle is not None and entry.record_cycle < seen and not entry.certain_expiry
         if full_possible and expired_possible:
+            # an entry that expires after its take is whole only when its last ring read is made
+            # by the cycle after the expiring strobe
             words_before = entry.words_before
+            expiry = entry.expired_cycle
+            reads = self.ring_reads(entry)
             take = self.earliest_take(entry, words_before)
-            if take is None or take > entry.expired_cycle:
+            if take is None or take + reads > expiry + 1:
                 full_possible = False
             latest = self.latest_take(entry, words_before)
-            if latest is not None and latest < entry.expired_cycle:
-                expired_possible = False
+            if latest is not None and latest + READ_CYCLES_A_WORD * reads <= expiry + 1:
+                # the bound on the reads holds only while strobes are eight cycles apart
+                first = take if take is not None else entry.cycle
+                if not any(first < cycle <= expiry for cycle in self.short_strobes):
+                    expired_possible = False
         if expired_possible:
             outcomes.append(("expired", [header_word(entry.evid, entry.bcid, flags | FL_EXPIRED, 1, config.links, config.top_k)]))
         if full_possible:

@@ -233,3 +233,51 @@ def test_missing_row_zeroes_link_in_record():
     assert matches[0].record.zeroed_links == 1 << 3
     assert matches[0].rows[3].missing
     assert jtp_algo.decode_record(matches[0].record.words).zeroed_links == 1 << 3
+
+
+def accept_near_reach(towers, dist, strobe_gaps):
+    # an accept in a strobe's cycle for a crossing dist old, then strobes after the given gaps,
+    # and the fragment's header shown a few cycles after the last of them
+    script = enabled_script()
+    if not towers:
+        script.write(REG_CTRL, CTRL_ENABLE)
+    script.run(8 * 520)
+    script.run(7 - script.cycle % 8)
+    model = script.model
+    script.run(1, accept_at={script.cycle + 1: (script.bcid_of(script.index + 1) - dist) % ORBIT})
+    entry = model.entries[-1]
+    assert entry.expired_cycle is None and entry.record_cycle is not None
+    cycle = script.cycle
+    for gap in strobe_gaps:
+        for _ in range(gap - 1):
+            cycle += 1
+            model.step(cycle, 0, 0, 0, 0, 0, 0, [])
+        cycle += 1
+        script.index += 1
+        model.step(cycle, 1, script.bcid_of(script.index), 0, 0, 0, 0, [])
+    cycle += 4
+    model.step(cycle, 0, 0, 0, 0, 0, 0, [])
+    assert model.on_header(cycle, 0) is entry
+    assert not model.errors, model.errors
+    return entry, {name for name, _ in model.fragment_outcomes(entry)}
+
+
+def test_expiry_during_ring_reads():
+    # an entry that expires after its take is whole only when every ring read of its fragment
+    # was made by the cycle after the expiring strobe: the record, then one row a link
+    entry, outcomes = accept_near_reach(True, 503, [2])
+    assert entry.expired_cycle is not None and not entry.certain_expiry
+    assert outcomes == {"expired"}
+    _, outcomes = accept_near_reach(True, 503, [8])
+    assert outcomes == {"expired"}
+    _, outcomes = accept_near_reach(False, 503, [8])
+    assert outcomes == {"expired", "full"}
+    _, outcomes = accept_near_reach(False, 501, [8, 8, 8])
+    assert outcomes == {"full"}
+    _, outcomes = accept_near_reach(True, 495, [8] * 9)
+    assert outcomes == {"full"}
+    # strobes closer than eight cycles can stall the reads, so the bound on them no longer holds
+    _, outcomes = accept_near_reach(True, 495, [8] * 8 + [3])
+    assert outcomes == {"expired", "full"}
+    _, outcomes = accept_near_reach(True, 495, [8] * 7 + [3, 8])
+    assert outcomes == {"expired", "full"}

@@ -107,28 +107,28 @@ async def full_queue(dut):
 
 @cocotb.test()
 async def ring_reach(dut):
-    # accepts for crossings 500 to 510 old, with tower readout: up to 503 they are read whole from
-    # the rings, from 504 on they expire at once
+    # accepts for crossings 495 to 510 old, with tower readout: from 504 on they expire at once,
+    # and from 502 on they expire before the record and the sixteen rows can be read
     bench = JtpBench(dut, Scenario(seed=37, towers=True, honor_busy=False))
     await bench.bring_up()
     timing = bench.timing
     await bench.run_until_crossing(timing.crossing + 520)
     start = bench.plan_from(2)
-    distances = (500, 501, 502, 503, 504, 505, 510, 503, 504)
+    distances = (495, 500, 501, 502, 503, 504, 505, 510, 503, 504)
     for index, dist in enumerate(distances):
         crossing = start + 4 * index
-        timing.request(crossing, crossing - dist, offset=0 if index < 7 else 7)
+        timing.request(crossing, crossing - dist, offset=0 if index < 8 else 7)
     await bench.run_until_crossing(start + 60)
     await bench.drain()
     await bench.check_counters()
 
-    # an accept in a strobe's cycle for a crossing 502 old has two crossings to be taken, and one
-    # 503 old in the last cycle of a crossing expires at the next strobe unless taken at once
+    # an accept in a strobe's cycle for a crossing 495 old leaves nine crossings for the take and
+    # the reads, one 502 old leaves 16 cycles, fewer than the 17 reads need after the take
     outcomes = [entry.outcome for entry in bench.model.entries]
-    expected = ["full", "full", "full", None, "expired", "expired", "expired", None, "expired"]
+    expected = ["full", None, None, "expired", "expired", "expired", "expired", "expired", "expired", "expired"]
     if len(outcomes) != len(expected) or any(want not in (None, got) for want, got in zip(expected, outcomes)):
         bench.error(f"outcomes {outcomes} for accepts {distances} crossings old")
-    bench.finish(minimum_fragments=9)
+    bench.finish(minimum_fragments=10)
 
 
 @cocotb.test()

@@ -28,11 +28,11 @@ async def hold_until_age(bench: JtpBench, age: int, phase: int):
 
 @cocotb.test()
 async def expiry_ages(dut):
-    # the head accept waits for FIFO room at every age from the reach less ten to the reach;
-    # each fragment is whole and equal to the model or a header with the expired flag
+    # the head accept waits for FIFO room at every second age from the reach less 24 to the
+    # reach; each fragment is whole and equal to the model or a header with the expired flag
     bench = JtpBench(dut, Scenario(seed=41, honor_busy=False, towers=True))
     await bench.bring_up()
-    for age in range(REACH - 10, REACH + 1):
+    for age in range(REACH - 24, REACH + 1, 2):
         await hold_until_age(bench, age, bench.rng.randrange(8))
     phases = range(8) if FULL else (0, 3, 7)
     for phase in phases:
