@@ -66,6 +66,17 @@ feature is missing, and no data corruption or hang is known.
        The top-level assertion on readout ring reads fires in that case, as
        it does in the test, where an accept for a crossing 503 old is taken
        before the next strobe and strobes then come every two or three cycles.
+   * - Jet trigger processor: arming the swap right after a swap
+       (``test_jtp_top_collisions::test_writes_near_swap[arm-1]``, failing,
+       marked expected to fail)
+     - A write of ``SWAP_CTRL`` with bit 0 set that completes in the cycle
+       after the strobe that made a swap is lost. The arm reads 0 afterwards
+       and the swap named by ``SWAP_BCID`` is not made again one orbit
+       later, although the specification clears the arm only at the swap,
+       in the strobe's own cycle. The same write one cycle earlier or later
+       is kept. The tests read the arm in ``SWAP_CTRL`` within four cycles
+       of a swap, as they read ``STATUS``, because it still reads 1 in the
+       cycle after the swap's strobe.
    * - Jet trigger processor: readout timing judged within bounds
      - The specification leaves open when the readout takes an entry. The
        system model of ``dv/jtp`` assumes that the readout takes an entry

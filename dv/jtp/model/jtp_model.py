@@ -1171,7 +1171,13 @@ class JtpModel:
             return values, mask
         if kind[0] == "rw":
             if address == REG_SWAP_CTRL:
-                return {int(self.armed)}, 0xFFFFFFFF
+                # the arm at the start of the first access cycle; a swap clears it as a status
+                # field, within SETTLE cycles
+                _, (_, armed, *_), _ = self.status_snapshots(cycle, cycle)[0]
+                values = {int(armed)}
+                if self.swap_cycle is not None and cycle - SETTLE <= self.swap_cycle < cycle:
+                    values.add(1)
+                return values, 0xFFFFFFFF
             if address == REG_CTRL:
                 return {self.ctrl}, 0xFFFFFFFF
             if address == REG_ORBIT:

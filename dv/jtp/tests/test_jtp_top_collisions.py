@@ -1,0 +1,187 @@
+import cocotb
+import pytest
+
+from jtp.model.jtp_model import (
+    BANK_BASE,
+    BANK_STRIDE,
+    COUNTERS,
+    CTRL_CLEAR,
+    CTRL_ENABLE,
+    CTRL_TOWERS,
+    REG_CTRL,
+    REG_STATUS,
+    REG_STICKY,
+    REG_SWAP_BCID,
+    REG_SWAP_CTRL,
+)
+from jtp.tb.bench import JtpBench, Scenario
+from jtp_top import DEFAULT, LINKS_8, run_jtp
+from tb.apb_driver import ApbTransfer
+
+# completing cycles tried around each event
+OFFSETS = range(-3, 7)
+
+
+async def transfer_at(bench: JtpBench, cycle: int, write: bool, address: int, data: int = 0) -> ApbTransfer:
+    # a transfer that completes in the given cycle, two cycles after its setup cycle
+    await bench.wait_until(lambda: bench.cycle >= cycle - 3, 1 << 16, f"cycle {cycle - 3}")
+    transfer = ApbTransfer(write, address, data)
+    bench.apb.queue.append(transfer)
+    await transfer.done.wait()
+    return transfer
+
+
+@cocotb.test()
+async def sticky_and_counters(dut):
+    # a write-1-to-clear of the sticky bits, a counter clear and counter reads completing in
+    # every cycle around the events that set and count them: an early strobe (timing error) and
+    # an accept with an event ID jump
+    bench = JtpBench(dut, Scenario(seed=211, ready_probability=0.9))
+    await bench.bring_up()
+    timing = bench.timing
+    model = bench.model
+    ctrl = CTRL_ENABLE | CTRL_TOWERS
+    offsets = {"clear": set(), "sticky": set(), "read": set(), "jump": set()}
+    for offset in OFFSETS:
+        for kind in ("sticky", "clear", "read"):
+            # the strobe after crossing comes a cycle early
+            crossing = timing.crossing + 2
+            timing.irregular(crossing, period=7)
+            await bench.run_until_crossing(crossing)
+            strobe = timing.strobe_cycle + 7
+            if kind == "sticky":
+                transfer = await transfer_at(bench, strobe + offset, True, REG_STICKY, 0x7)
+            elif kind == "clear":
+                transfer = await transfer_at(bench, strobe + offset, True, REG_CTRL, ctrl | CTRL_CLEAR)
+            else:
+                transfer = await transfer_at(bench, strobe + offset, False, 0x124)
+            offsets[kind].add(transfer.edge - strobe)
+            await bench.wait_cycles(12)
+            await bench.read(REG_STICKY)
+            await bench.read(0x124)
+            await bench.read(0x104)
+
+        # an accept whose event ID differs from the announced one
+        crossing = timing.crossing + 2
+        await bench.run_until_crossing(crossing)
+        accept = timing.strobe_cycle + 3
+        bench.injected[accept] = {"accept": (timing.bcid_of(crossing - 1), timing.next_evid ^ 0x800000)}
+        transfer = await transfer_at(bench, accept + offset, True, REG_STICKY, 0x4)
+        offsets["jump"].add(transfer.edge - accept)
+        await bench.wait_cycles(12)
+        await bench.read(REG_STICKY)
+        await bench.read(0x128)
+    await bench.drain()
+    for address in COUNTERS:
+        await bench.read(address)
+    await bench.read(REG_STICKY)
+    bench.dut._log.info(f"completing cycles against the event {dict((kind, sorted(values)) for kind, values in offsets.items())}")
+    for kind, values in offsets.items():
+        if 0 not in values:
+            bench.error(f"no {kind} transfer completed in the cycle of its event: {sorted(values)}")
+    bench.finish(minimum_fragments=len(OFFSETS))
+
+
+async def swap_rounds(bench: JtpBench, offsets: list[int], kind: str = "arm") -> int:
+    # per round the idle bank gets new seeds and a swap is armed for the crossing whose processing
+    # the fourth strobe from now starts; then a second arming write, or a write of SWAP_BCID that
+    # names another crossing, completes at the offset from that strobe, and accepts in that
+    # strobe's cycle name the swapped crossing and the one before it
+    timing = bench.timing
+    model = bench.model
+    align = model.align
+    met = 0
+    for round, offset in enumerate(offsets):
+        idle = 1 - model.active_bank
+        await bench.wait_until(lambda: not model.armed, 8 * 40, "the end of the arm")
+        await bench.wait_bank_writable(idle)
+        await bench.write(BANK_BASE + BANK_STRIDE * idle + 0x04, 1 + round * 37 % 300)
+        await bench.write(BANK_BASE + BANK_STRIDE * idle + 0x00, 1 + round % 20)
+        crossing = timing.crossing + 4
+        target = (timing.bcid_of(crossing) - align) % timing.orbit
+        await bench.write(REG_SWAP_BCID, target)
+        await bench.write(REG_SWAP_CTRL, 1)
+        swap_strobe = timing.strobe_cycles[timing.crossing] + 8 * (crossing - timing.crossing)
+        timing.request(crossing, crossing - align, offset=0)
+        if round % 2:
+            timing.request(crossing + 1, crossing - align, offset=0)
+        else:
+            timing.request(crossing + 1, crossing - align - 1, offset=round % 8)
+        if kind == "arm":
+            transfer = await transfer_at(bench, swap_strobe + offset, True, REG_SWAP_CTRL, 1)
+        else:
+            transfer = await transfer_at(bench, swap_strobe + offset, True, REG_SWAP_BCID, (target + 5) % timing.orbit)
+        met += transfer.edge == swap_strobe
+        await bench.read(REG_SWAP_CTRL)
+        await bench.read(REG_STATUS)
+        await bench.wait_cycles(8 * 2)
+        await bench.read(REG_SWAP_CTRL)
+    await bench.wait_until(lambda: not model.armed, 8 * 40, "the end of the arm")
+    return met
+
+
+def swap_bench(dut) -> JtpBench:
+    # a short orbit, so that a swap armed again after the strobe is made one orbit later
+    return JtpBench(dut, Scenario(seed=213, orbit=24, first_bcid=20, ready_probability=0.8, towers=True))
+
+
+@cocotb.test()
+async def swap_meets_arm(dut):
+    # second arming writes that complete up to the cycle of the swap's strobe: one swap, and the
+    # arm is clear afterwards
+    bench = swap_bench(dut)
+    await bench.bring_up()
+    met = await swap_rounds(bench, [offset for offset in OFFSETS if offset <= 0] * 2)
+    await bench.drain()
+    await bench.check_counters()
+    if not met:
+        bench.error("no arming write completed in the cycle of the swap")
+    bench.finish(minimum_fragments=8)
+
+
+def near_swap_test(kind: str, offset: int):
+    # one round only, because a swap that the model and the block make differently leaves their
+    # banks apart for the rest of the test
+    async def body(dut):
+        bench = swap_bench(dut)
+        await bench.bring_up()
+        await swap_rounds(bench, [offset], kind)
+        await bench.wait_cycles(8 * 30)
+        await bench.read(REG_SWAP_CTRL)
+        await bench.read(REG_STATUS)
+        await bench.drain()
+        await bench.check_counters()
+        bench.finish(minimum_fragments=2)
+
+    return cocotb.test(name=near_swap_name(kind, offset))(body)
+
+
+def near_swap_name(kind: str, offset: int) -> str:
+    return f"{kind}_near_swap_{'before' if offset < 0 else 'after'}_{abs(offset)}"
+
+
+NEAR_SWAP = [("arm", offset) for offset in (1, 2, 3)] + [("bcid", offset) for offset in (-1, 0, 1, 2, 3)]
+for _kind, _offset in NEAR_SWAP:
+    globals()[near_swap_name(_kind, _offset)] = near_swap_test(_kind, _offset)
+
+REARM_LOST = pytest.mark.xfail(
+    reason="known issue: an arming write that completes in the cycle after the swap's strobe is lost",
+    strict=True,
+)
+
+
+@pytest.mark.parametrize("testcase", ["sticky_and_counters", "swap_meets_arm"])
+def test_collisions(testcase):
+    run_jtp("test_jtp_top_collisions", testcase, DEFAULT)
+
+
+@pytest.mark.parametrize(
+    "kind,offset",
+    [pytest.param(kind, offset, marks=REARM_LOST) if (kind, offset) == ("arm", 1) else (kind, offset) for kind, offset in NEAR_SWAP],
+)
+def test_writes_near_swap(kind, offset):
+    run_jtp("test_jtp_top_collisions", near_swap_name(kind, offset), DEFAULT)
+
+
+def test_collisions_8_links():
+    run_jtp("test_jtp_top_collisions", "swap_meets_arm", LINKS_8)
