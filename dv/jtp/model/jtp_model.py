@@ -22,6 +22,9 @@ ID_VALUE = 0x534A5450
 # cycles within which a counter, a sticky bit or a status field follows its event
 SETTLE = 4
 
+# a cycle that never comes
+NEVER = 1 << 62
+
 # words the output can hold beyond the FIFO, in its read and output registers
 OUTPUT_SLACK = 4
 
@@ -322,6 +325,7 @@ class Entry:
     lost_maybe: bool = False
     previous: object = None
     words_before: int = 0
+    expiry_event: int | None = None
 
     def describe(self) -> str:
         return f"accept {self.index} (cycle {self.cycle}, crossing {self.crossing}, BCID {self.bcid}, event ID 0x{self.evid:06x})"
@@ -409,6 +413,7 @@ class JtpModel:
             for entry in self.queue + self.open_entries:
                 if entry.outcome is None:
                     entry.outcome = "reset"
+                entry.expiry_event = None
             self.old_entries += self.entries
             self.entries = []
             self.queue = []
@@ -664,11 +669,26 @@ class JtpModel:
             return set()
         return {kind[1]}
 
+    def mark_expired(self, entry: Entry, cycle: int, certain: bool):
+        # the counter counts an expired fragment when the readout takes it, which backpressure can
+        # put long before its header shows, so the count is possible from the expiry on and is
+        # settled by the fragment
+        entry.expired_cycle = cycle
+        entry.certain_expiry = certain
+        counter = self.counters["expired"]
+        entry.expiry_event = len(counter.events)
+        counter.add(cycle, NEVER, optional=True)
+
+    def settle_expiry(self, entry: Entry, expired: bool):
+        if entry.expiry_event is None:
+            return
+        counter = self.counters["expired"]
+        counter.events[entry.expiry_event] = (entry.expired_cycle, entry.seen, False) if expired else (NEVER, NEVER, True)
+
     def expire_unstarted(self, cycle: int):
         for entry in self.queue:
             if entry.expired_cycle is None and (self.last_started is None or self.first_processed is None or before(self.last_started, entry.crossing)):
-                entry.expired_cycle = cycle
-                entry.certain_expiry = True
+                self.mark_expired(entry, cycle, True)
 
     # strobes
     def on_strobe(self, cycle: int, strobe_bcid: int, strobe_evid: int, suppressed: set):
@@ -709,7 +729,7 @@ class JtpModel:
 
         for entry in self.queue:
             if entry.expired_cycle is None and entry.seen is None and signed(self.crossing - entry.crossing) >= EXPIRE_AGE:
-                entry.expired_cycle = cycle
+                self.mark_expired(entry, cycle, False)
 
         if self.enable:
             self.start_processing(cycle)
@@ -869,8 +889,7 @@ class JtpModel:
             self.sticky[STICKY_JUMP].sets.append((cycle, cycle, maybe))
         first = self.first_processed if self.first_processed is not None else wrap(self.crossing + 1 - self.align)
         if dist >= EXPIRE_AGE or (not self.past_first and before(crossing, first)):
-            entry.expired_cycle = cycle
-            entry.certain_expiry = True
+            self.mark_expired(entry, cycle, True)
         elif crossing in self.written:
             processing = self.written[crossing]
             entry.record_cycle = processing.start + self.config.rt_latency
@@ -1022,6 +1041,7 @@ class JtpModel:
             if entry.seen is None:
                 if entry.maybe and entry.evid != evid:
                     entry.outcome = "dropped"
+                    self.settle_expiry(entry, False)
                     self.queue.remove(entry)
                     continue
                 entry.maybe = False
@@ -1090,8 +1110,7 @@ class JtpModel:
         for name, expected in outcomes:
             if expected == words:
                 entry.outcome = name
-                if name == "expired":
-                    self.counters["expired"].add(entry.expired_cycle, entry.seen)
+                self.settle_expiry(entry, name == "expired")
                 self.counters["fragments"].add(cycle)
                 return True
         entry.outcome = "mismatch"

@@ -52,13 +52,15 @@ async def output_stopped_past_reach(dut):
     await bench.run_until_crossing(first + 530)
     await bench.read(REG_STATUS)
     await bench.check_counters()
-    await bench.run_until_crossing(first + 580)
+    # an accept after the queue has drained, whose header settles which accepts were dropped
+    await bench.run_until_crossing(first + 600)
+    timing.request(first + 602, first + 600)
+    await bench.run_until_crossing(first + 610)
     await bench.drain()
     await bench.check_counters()
     outcomes = [entry.outcome for entry in bench.model.entries]
-    lost, _ = bench.model.counters["accepts_lost"].bounds(bench.cycle)
-    if "expired" not in outcomes or not lost:
-        bench.error(f"{lost} accepts dropped and outcomes {outcomes} while the output was stopped")
+    if "expired" not in outcomes or "dropped" not in outcomes and not bench.model.counters["accepts_lost"].bounds(bench.cycle)[0]:
+        bench.error(f"outcomes {outcomes} while the output was stopped lack an expiry or a drop")
     bench.finish(minimum_fragments=16)
 
 
