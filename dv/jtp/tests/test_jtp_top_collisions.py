@@ -9,6 +9,7 @@ from jtp.model.jtp_model import (
     CTRL_ENABLE,
     CTRL_TOWERS,
     REG_CTRL,
+    REG_ORBIT,
     REG_STATUS,
     REG_STICKY,
     REG_SWAP_BCID,
@@ -80,6 +81,37 @@ async def sticky_and_counters(dut):
         if 0 not in values:
             bench.error(f"no {kind} transfer completed in the cycle of its event: {sorted(values)}")
     bench.finish(minimum_fragments=len(OFFSETS))
+
+
+@cocotb.test()
+async def orbit_writes_at_wrap(dut):
+    # ORBIT changes between 100 and 99 completing around the strobe of BCID 2, with an accept
+    # for BCID 97 in that strobe's cycle: the processed BCID, the row BCID checks and the
+    # accept's distance all wrap with the orbit in force
+    bench = JtpBench(dut, Scenario(seed=215, orbit=100, first_bcid=60, ready_probability=0.9, towers=True))
+    await bench.bring_up()
+    timing = bench.timing
+    orbits = [99, 100]
+    met = 0
+    for round, offset in enumerate(range(-2, 3)):
+        orbit = orbits[round % 2]
+        crossing = timing.crossing + 2
+        while timing.bcid_of(crossing) != 2:
+            crossing += 1
+        await bench.run_until_crossing(crossing - 2)
+        strobe = timing.strobe_cycle + 8 * (crossing - timing.crossing)
+        bench.injected[strobe] = {"accept": (97, timing.next_evid)}
+        timing.request(crossing + 1, crossing - 2, offset=0)
+        transfer = await transfer_at(bench, strobe + offset, True, REG_ORBIT, orbit)
+        timing.orbit = orbit
+        met += transfer.edge == strobe
+        await bench.read(REG_ORBIT)
+    await bench.run_until_crossing(timing.crossing + 20)
+    await bench.drain()
+    await bench.check_counters()
+    if not met:
+        bench.error("no ORBIT write completed in the cycle of its strobe")
+    bench.finish(minimum_fragments=10)
 
 
 async def swap_rounds(bench: JtpBench, offsets: list[int], kind: str = "arm") -> int:
@@ -170,7 +202,7 @@ REARM_LOST = pytest.mark.xfail(
 )
 
 
-@pytest.mark.parametrize("testcase", ["sticky_and_counters", "swap_meets_arm"])
+@pytest.mark.parametrize("testcase", ["sticky_and_counters", "orbit_writes_at_wrap", "swap_meets_arm"])
 def test_collisions(testcase):
     run_jtp("test_jtp_top_collisions", testcase, DEFAULT)
 
