@@ -27,7 +27,7 @@ from jtp.model.jtp_model import (
     JtpModel,
     signed,
 )
-from tb.apb_driver import ApbDriver
+from tb.apb_driver import ApbDriver, ApbTransfer
 from jtp.tb.drivers import AxiSink, LinkDriver, RtMonitor, TimingDriver
 
 CLOCK_NS = 4
@@ -375,6 +375,14 @@ class JtpBench:
     async def read(self, address: int) -> int:
         data, _ = await self.apb.read(address)
         return data
+
+    async def transfer_at(self, cycle: int, write: bool, address: int, data: int = 0) -> ApbTransfer:
+        # a transfer that completes in the given cycle, two cycles after its setup cycle
+        await self.wait_until(lambda: self.cycle >= cycle - 3, 1 << 16, f"cycle {cycle - 3}")
+        transfer = ApbTransfer(write, address, data)
+        self.apb.queue.append(transfer)
+        await transfer.done.wait()
+        return transfer
 
     def check_read(self, transfer):
         model = self.model

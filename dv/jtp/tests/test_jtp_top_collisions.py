@@ -17,19 +17,9 @@ from jtp.model.jtp_model import (
 )
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, LINKS_8, run_jtp
-from tb.apb_driver import ApbTransfer
 
 # completing cycles tried around each event
 OFFSETS = range(-3, 7)
-
-
-async def transfer_at(bench: JtpBench, cycle: int, write: bool, address: int, data: int = 0) -> ApbTransfer:
-    # a transfer that completes in the given cycle, two cycles after its setup cycle
-    await bench.wait_until(lambda: bench.cycle >= cycle - 3, 1 << 16, f"cycle {cycle - 3}")
-    transfer = ApbTransfer(write, address, data)
-    bench.apb.queue.append(transfer)
-    await transfer.done.wait()
-    return transfer
 
 
 @cocotb.test()
@@ -51,11 +41,11 @@ async def sticky_and_counters(dut):
             await bench.run_until_crossing(crossing)
             strobe = timing.strobe_cycle + 7
             if kind == "sticky":
-                transfer = await transfer_at(bench, strobe + offset, True, REG_STICKY, 0x7)
+                transfer = await bench.transfer_at(strobe + offset, True, REG_STICKY, 0x7)
             elif kind == "clear":
-                transfer = await transfer_at(bench, strobe + offset, True, REG_CTRL, ctrl | CTRL_CLEAR)
+                transfer = await bench.transfer_at(strobe + offset, True, REG_CTRL, ctrl | CTRL_CLEAR)
             else:
-                transfer = await transfer_at(bench, strobe + offset, False, 0x124)
+                transfer = await bench.transfer_at(strobe + offset, False, 0x124)
             offsets[kind].add(transfer.edge - strobe)
             await bench.wait_cycles(12)
             await bench.read(REG_STICKY)
@@ -67,7 +57,7 @@ async def sticky_and_counters(dut):
         await bench.run_until_crossing(crossing)
         accept = timing.strobe_cycle + 3
         bench.injected[accept] = {"accept": (timing.bcid_of(crossing - 1), timing.next_evid ^ 0x800000)}
-        transfer = await transfer_at(bench, accept + offset, True, REG_STICKY, 0x4)
+        transfer = await bench.transfer_at(accept + offset, True, REG_STICKY, 0x4)
         offsets["jump"].add(transfer.edge - accept)
         await bench.wait_cycles(12)
         await bench.read(REG_STICKY)
@@ -102,7 +92,7 @@ async def orbit_writes_at_wrap(dut):
         strobe = timing.strobe_cycle + 8 * (crossing - timing.crossing)
         bench.injected[strobe] = {"accept": (97, timing.next_evid)}
         timing.request(crossing + 1, crossing - 2, offset=0)
-        transfer = await transfer_at(bench, strobe + offset, True, REG_ORBIT, orbit)
+        transfer = await bench.transfer_at(strobe + offset, True, REG_ORBIT, orbit)
         timing.orbit = orbit
         met += transfer.edge == strobe
         await bench.read(REG_ORBIT)
@@ -140,9 +130,9 @@ async def swap_rounds(bench: JtpBench, offsets: list[int], kind: str = "arm") ->
         else:
             timing.request(crossing + 1, crossing - align - 1, offset=round % 8)
         if kind == "arm":
-            transfer = await transfer_at(bench, swap_strobe + offset, True, REG_SWAP_CTRL, 1)
+            transfer = await bench.transfer_at(swap_strobe + offset, True, REG_SWAP_CTRL, 1)
         else:
-            transfer = await transfer_at(bench, swap_strobe + offset, True, REG_SWAP_BCID, (target + 5) % timing.orbit)
+            transfer = await bench.transfer_at(swap_strobe + offset, True, REG_SWAP_BCID, (target + 5) % timing.orbit)
         met += transfer.edge == swap_strobe
         await bench.read(REG_SWAP_CTRL)
         await bench.read(REG_STATUS)

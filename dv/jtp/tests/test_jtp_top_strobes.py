@@ -1,7 +1,7 @@
 import cocotb
 import pytest
 
-from jtp.model.jtp_model import CTRL_ENABLE, CTRL_TOWERS, REG_CTRL, REG_STICKY
+from jtp.model.jtp_model import CTRL_ENABLE, CTRL_TOWERS, LINK_CTRL, REG_CTRL, REG_STATUS, REG_STICKY, REG_SWAP_BCID, REG_SWAP_CTRL
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, LINKS_8, run_jtp
 from tb.apb_driver import ApbTransfer
@@ -93,6 +93,49 @@ async def strobe_runs(dut):
     bench.finish(minimum_fragments=24)
 
 
+@cocotb.test()
+async def writes_at_ignored_strobes(dut):
+    # a link enable, the global enable and the swap arm completing in the cycles around an
+    # ignored strobe: the ignored strobe opens no crossing, so a link enabled in its cycle gets
+    # the first usable crossing of the crossing still open, and the swap waits for its BCID
+    bench = JtpBench(dut, Scenario(seed=205, delays=[link % 3 for link in range(16)], ready_probability=0.9))
+    bench.check_sent = False
+    await bench.bring_up()
+    timing = bench.timing
+    model = bench.model
+    met = [set(), set(), set()]
+    for round, offset in enumerate([0, 1, 2] * 3):
+        link = (5 * round) % bench.config.links
+        address = bench.link_address(link, LINK_CTRL)
+        await bench.write(address, 0x4 | bench.delays[link] << 8)
+        crossing = timing.crossing + 2
+        timing.double(crossing)
+        timing.request(crossing + 1, crossing - 1, offset=round % 8)
+        await bench.run_until_crossing(crossing - 1)
+        strobe = timing.strobe_cycle + 8 * (crossing - timing.crossing)
+        kind = round // 3
+        if kind == 0:
+            transfer = await bench.transfer_at(strobe + offset, True, address, 0x5 | bench.delays[link] << 8)
+        elif kind == 1:
+            await bench.write(address, 0x5 | bench.delays[link] << 8)
+            await bench.write(REG_CTRL, CTRL_TOWERS)
+            transfer = await bench.transfer_at(strobe + offset, True, REG_CTRL, CTRL_ENABLE | CTRL_TOWERS)
+        else:
+            await bench.write(address, 0x5 | bench.delays[link] << 8)
+            await bench.write(REG_SWAP_BCID, (timing.bcid_of(crossing + 1) - model.align) % timing.orbit)
+            transfer = await bench.transfer_at(strobe + offset, True, REG_SWAP_CTRL, 1)
+        met[kind].add(transfer.edge - strobe)
+        await bench.read(bench.link_address(link, 0x10))
+        await bench.read(REG_STATUS)
+        await bench.run_until_crossing(crossing + 12)
+    await bench.drain()
+    await bench.check_counters()
+    bench.dut._log.info(f"writes completed at {met} cycles from the taken strobe before the ignored one")
+    if not all(1 in cycles for cycles in met):
+        bench.error(f"writes completed at {met} cycles from the taken strobe, not all in the ignored one's")
+    bench.finish(minimum_fragments=9)
+
+
 async def enable_then_accepts(bench: JtpBench, bcids: list[int], strobe_gap: int):
     # the global enable is written while no strobe has come since reset, then accepts come before
     # the first strobe, in its cycle, in the ignored strobe's cycle right after it and in the
@@ -171,7 +214,7 @@ async def accepts_before_first_strobe(dut):
     bench.finish(minimum_fragments=20)
 
 
-@pytest.mark.parametrize("testcase", ["strobe_runs", "accepts_before_first_strobe"])
+@pytest.mark.parametrize("testcase", ["strobe_runs", "writes_at_ignored_strobes", "accepts_before_first_strobe"])
 def test_strobes(testcase):
     run_jtp("test_jtp_top_strobes", testcase, DEFAULT)
 
