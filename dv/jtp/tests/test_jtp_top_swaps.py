@@ -105,6 +105,31 @@ async def swap_in_first_crossings(dut):
     bench.finish(minimum_fragments=7)
 
 
-@pytest.mark.parametrize("testcase", ["swaps_at_odd_strobes", "swap_in_first_crossings"])
+@cocotb.test()
+async def drain_after_swap(dut):
+    # writes to the bank swapped away from, completing from 29 to 34 cycles after the strobe of
+    # the swap: refused before cycle s + 32 and taken from it on
+    bench = JtpBench(dut, Scenario(seed=245, orbit=ORBIT, first_bcid=3, ready_probability=0.9))
+    await bench.bring_up()
+    timing = bench.timing
+    model = bench.model
+    taken = {}
+    for round, delay in enumerate(range(29, 35)):
+        await bench.wait_until(lambda: not model.armed, 8 * 2 * ORBIT, "the swap")
+        old = model.active_bank
+        await arm(bench, timing.crossing + 3, 400 + round)
+        await bench.wait_until(lambda: model.active_bank != old, 8 * 8, "the swap")
+        swap = model.swap_cycle
+        transfer = await bench.transfer_at(swap + delay, True, BANK_BASE + BANK_STRIDE * old + 0x20, 0x100 + round)
+        taken[transfer.edge - swap] = not transfer.error
+        await bench.read(BANK_BASE + BANK_STRIDE * old + 0x20)
+        await bench.read(REG_STATUS)
+    bench.dut._log.info(f"bank writes taken by cycle after the swap {taken}")
+    if not {31, 32} <= set(taken):
+        bench.error(f"the writes missed the end of the drain: {taken}")
+    bench.finish()
+
+
+@pytest.mark.parametrize("testcase", ["swaps_at_odd_strobes", "swap_in_first_crossings", "drain_after_swap"])
 def test_swaps(testcase):
     run_jtp("test_jtp_top_swaps", testcase, DEFAULT)
