@@ -104,11 +104,40 @@ async def orbit_writes_at_wrap(dut):
     bench.finish(minimum_fragments=10)
 
 
+@cocotb.test()
+async def ctrl_writes_at_accepts(dut):
+    # the global enable and the tower-readout bit change in writes completing around an accept:
+    # the accept sees the value written in its own cycle
+    bench = JtpBench(dut, Scenario(seed=217, ready_probability=0.9, towers=False))
+    await bench.bring_up()
+    timing = bench.timing
+    met = 0
+    settings = [(CTRL_ENABLE | CTRL_TOWERS, CTRL_ENABLE), (CTRL_ENABLE, CTRL_ENABLE | CTRL_TOWERS), (CTRL_ENABLE, 0), (0, CTRL_ENABLE)]
+    for round, (before, after) in enumerate(settings * 3):
+        offset = round // len(settings) - 1
+        await bench.write(REG_CTRL, before)
+        crossing = timing.crossing + 2
+        await bench.run_until_crossing(crossing - 1)
+        accept = timing.strobe_cycle + 8 + 4
+        bench.injected[accept] = {"accept": (timing.bcid_of(crossing - 2), timing.next_evid)}
+        transfer = await bench.transfer_at(accept + offset, True, REG_CTRL, after)
+        met += transfer.edge == accept
+        await bench.run_until_crossing(crossing + 2)
+        await bench.write(REG_CTRL, CTRL_ENABLE)
+        await bench.run_until_crossing(timing.crossing + 8)
+    await bench.drain()
+    await bench.check_counters()
+    if not met:
+        bench.error("no write completed in the cycle of its accept")
+    bench.finish(minimum_fragments=4)
+
+
 async def swap_rounds(bench: JtpBench, offsets: list[int], kind: str = "arm") -> int:
     # per round the idle bank gets new seeds and a swap is armed for the crossing whose processing
-    # the fourth strobe from now starts; then a second arming write, or a write of SWAP_BCID that
-    # names another crossing, completes at the offset from that strobe, and accepts in that
-    # strobe's cycle name the swapped crossing and the one before it
+    # the fourth strobe from now starts; then a second arming write, a write of SWAP_BCID that
+    # names another crossing or a write clearing the global enable completes at the offset from
+    # that strobe, and accepts in that strobe's cycle name the swapped crossing and the one
+    # before it
     timing = bench.timing
     model = bench.model
     align = model.align
@@ -131,8 +160,11 @@ async def swap_rounds(bench: JtpBench, offsets: list[int], kind: str = "arm") ->
             timing.request(crossing + 1, crossing - align - 1, offset=round % 8)
         if kind == "arm":
             transfer = await bench.transfer_at(swap_strobe + offset, True, REG_SWAP_CTRL, 1)
-        else:
+        elif kind == "bcid":
             transfer = await bench.transfer_at(swap_strobe + offset, True, REG_SWAP_BCID, (target + 5) % timing.orbit)
+        else:
+            transfer = await bench.transfer_at(swap_strobe + offset, True, REG_CTRL, CTRL_TOWERS)
+            await bench.write(REG_CTRL, CTRL_ENABLE | CTRL_TOWERS)
         met += transfer.edge == swap_strobe
         await bench.read(REG_SWAP_CTRL)
         await bench.read(REG_STATUS)
@@ -173,7 +205,8 @@ def near_swap_test(kind: str, offset: int):
         await bench.read(REG_STATUS)
         await bench.drain()
         await bench.check_counters()
-        bench.finish(minimum_fragments=2)
+        # an accept made while the enable is clear is ignored
+        bench.finish(minimum_fragments=1 if kind == "disable" else 2)
 
     return cocotb.test(name=near_swap_name(kind, offset))(body)
 
@@ -182,7 +215,11 @@ def near_swap_name(kind: str, offset: int) -> str:
     return f"{kind}_near_swap_{'before' if offset < 0 else 'after'}_{abs(offset)}"
 
 
-NEAR_SWAP = [("arm", offset) for offset in (1, 2, 3)] + [("bcid", offset) for offset in (-1, 0, 1, 2, 3)]
+NEAR_SWAP = (
+    [("arm", offset) for offset in (1, 2, 3)]
+    + [("bcid", offset) for offset in (-1, 0, 1, 2, 3)]
+    + [("disable", offset) for offset in (-1, 0, 1, 2)]
+)
 for _kind, _offset in NEAR_SWAP:
     globals()[near_swap_name(_kind, _offset)] = near_swap_test(_kind, _offset)
 
@@ -192,7 +229,7 @@ REARM_LOST = pytest.mark.xfail(
 )
 
 
-@pytest.mark.parametrize("testcase", ["sticky_and_counters", "orbit_writes_at_wrap", "swap_meets_arm"])
+@pytest.mark.parametrize("testcase", ["sticky_and_counters", "orbit_writes_at_wrap", "ctrl_writes_at_accepts", "swap_meets_arm"])
 def test_collisions(testcase):
     run_jtp("test_jtp_top_collisions", testcase, DEFAULT)
 
