@@ -3,7 +3,10 @@ Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found by a test or by reading the design, with its reason. No
-feature is missing, and no data corruption or hang is known.
+feature is missing and no hang is known. Three faults found by reading the
+RTL give results that disagree with the specification (the AMP_MIN, health
+write and irregular strobe rows below), and one of them lets a fragment carry
+rows of two crossing numberings with clean flags.
 
 .. list-table::
    :header-rows: 1
@@ -11,6 +14,33 @@ feature is missing, and no data corruption or hang is known.
 
    * - Issue
      - Reason
+   * - AMP_MIN applied at the phase stage
+       (``test_top_findings::test_amp_min_after_accept``, failing, marked
+       expected to fail)
+     - An event accepted before an ``AMP_MIN`` write must be reconstructed
+       with the old minimum, but the filter pipelines compare u with the
+       register as each channel reaches the phase stage. Events in flight at
+       the write get phase-invalid records, the uncorrected energy and other
+       raw decisions, and one event can mix both minimums. The minimum has to
+       travel with the event or become a bank field.
+   * - Health limits written in a strobe cycle
+       (``test_top_findings::test_health_write_meets_strobe``, failing,
+       marked expected to fail)
+     - The link ingress registers its control once, and the row that a strobe
+       closes is scored one cycle after the strobe, so error weight, error
+       limit, stuck limit, rejoin count and auto-rejoin written in the
+       strobe's own cycle already apply to that row. A weight raised from 16
+       to 64 in that cycle gives a score of 64 where the specification gives
+       16, and a rejoin can come one crossing early.
+   * - Accept queued before an irregular strobe
+       (``test_top_findings::test_strobe_lost_while_window_open``, failing,
+       marked expected to fail)
+     - The strobe-error and window-lost marking is decided when an accept
+       enters the queue. An accept whose window is not yet written when a
+       strobe is lost or added reads rows from both numberings and is sent with
+       clean flags. The specification's rule can be read either way, and the
+       model takes the narrower reading, so the specification must say which
+       holds. The test expects the wider one.
    * - Pipeline use with few links on two pipelines
        (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]``,
        failing, marked expected to fail)
