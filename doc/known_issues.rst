@@ -3,10 +3,9 @@ Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found by a test or by reading the design, with its reason. No
-feature is missing and no hang is known. Three faults found by reading the
-RTL give results that disagree with the specification (the AMP_MIN, health
-write and irregular strobe rows below), and one of them lets a fragment carry
-rows of two crossing numberings with clean flags.
+feature is missing and no hang is known. The first four rows are faults found
+by reading the RTL, and two of them send rows of other crossings with clean
+flags after an irregular strobe.
 
 .. list-table::
    :header-rows: 1
@@ -41,6 +40,16 @@ rows of two crossing numberings with clean flags.
        clean flags. The specification's rule can be read either way, and the
        model takes the narrower reading, so the specification must say which
        holds. The test expects the wider one.
+   * - Ring rows overwritten under strobes closer than a copy
+       (``test_top_findings::test_fast_strobes_during_copy``, failing,
+       marked expected to fail)
+     - The event builder decides window-lost when it reads the first row of
+       a window, and every strobe takes the ring port, so the remaining rows
+       wait. The margin of two crossings holds for strobes eight cycles
+       apart. An event read at an age of 509 crossings, followed by ten
+       strobes one cycle apart, reads rows that crossings 512 newer have
+       overwritten, and the builder's assertion on ring reads fails. The
+       jet trigger processor has the same weakness in its readout ring.
    * - Pipeline use with few links on two pipelines
        (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]``,
        failing, marked expected to fail)

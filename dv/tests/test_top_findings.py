@@ -200,6 +200,42 @@ async def strobe_lost_while_window_open(dut):
     bench.finish(minimum_fragments=bench.config.links * 4)
 
 
+@cocotb.test()
+async def fast_strobes_during_copy(dut):
+    """Strobes one cycle apart start right after an event at the ring's reach has read its first row."""
+    scenario = Scenario(seed=407, crossings=1600, window=(5, 5), delays=[0, 0, 0, 0], out_of_time=0.0)
+    bench = FragmentBench(dut, scenario)
+    await bench.bring_up()
+    model = bench.model
+    timing = bench.timing
+
+    # window start 510 crossings back, so the first row is read at an age of 509
+    accepted = bench.plan_from() + 520
+    reach = 508
+    timing.request(accepted, target=accepted - reach, offset=1, force=True)
+    burst = 10
+    for index in range(burst):
+        timing.irregular(accepted + 1 + index, period=1)
+    for crossing in list(range(accepted - 200, accepted - 20, 6)) + list(range(accepted + 30, accepted + 150, 6)):
+        timing.request(crossing)
+    bench.plan_pulses()
+    await bench.run_until_crossing(accepted)
+    bench.dut._log.info(f"strobe of crossing {accepted} at edge {bench.edge}, {burst} strobes one cycle apart from edge {bench.edge + 7}")
+    await bench.run_until_crossing(accepted + 160)
+    await bench.drain()
+
+    events = [event for event in model.events if event.queued and event.crossing == accepted]
+    if len(events) != 1:
+        bench.error(f"{len(events)} events accepted in crossing {accepted}")
+    for event in events:
+        fragments = bench.fragments_of(event)
+        if len(fragments) != bench.config.links:
+            bench.error(f"{event.describe()}: {len(fragments)} fragments")
+        lost = sum(bool(header.flags & EV_WINDOW_LOST) for header, _ in fragments.values())
+        bench.dut._log.info(f"{event.describe()}: start {event.start}, {lost} of {len(fragments)} fragments window-lost")
+    bench.finish(minimum_fragments=bench.config.links * 10)
+
+
 def run_findings(config: BuildConfig, testcase: str, seed: int):
     run(
         "test_top_findings",
@@ -224,3 +260,8 @@ def test_health_write_meets_strobe():
 @pytest.mark.xfail(strict=True, reason="an accept queued before an irregular strobe is not marked when its window spans it")
 def test_strobe_lost_while_window_open():
     run_findings(SMALLEST, "strobe_lost_while_window_open", 405)
+
+
+@pytest.mark.xfail(strict=True, reason="strobes closer than the copy takes overwrite ring rows that an event has started to read")
+def test_fast_strobes_during_copy():
+    run_findings(SMALLEST, "fast_strobes_during_copy", 407)
