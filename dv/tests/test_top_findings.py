@@ -6,7 +6,10 @@ from model.filter_model import FLAG_PHASE_INVALID
 from model.rod_model import (
     EV_STROBE_ERROR,
     EV_WINDOW_LOST,
+    LINK_BASE,
+    LINK_STRIDE,
     REG_AMP_MIN,
+    REG_LINK_CTRL,
     REG_LINK_HEALTH,
     REG_LINK_STATUS,
     STROBE_PERIOD,
@@ -236,6 +239,68 @@ async def fast_strobes_during_copy(dut):
     bench.finish(minimum_fragments=bench.config.links * 10)
 
 
+@cocotb.test()
+async def older_window_after_join(dut):
+    """A link enabled with a new delay joins on one accept, and the next accept names an older crossing."""
+    link = 2
+    delays = [0, 1, 3, 2]
+    scenario = Scenario(
+        seed=409,
+        crossings=1200,
+        window=(5, 5),
+        delays=delays,
+        links_enabled=[index != link for index in range(SMALLEST.links)],
+        extra_writes=[(LINK_BASE + LINK_STRIDE * link + REG_LINK_CTRL, 0x4 | (5 << 8))],
+        out_of_time=0.0,
+    )
+    bench = FragmentBench(dut, scenario)
+    await bench.bring_up()
+    timing = bench.timing
+
+    first = bench.plan_from()
+    for crossing in range(first, first + 100, 6):
+        timing.request(crossing)
+    bench.plan_pulses()
+    await bench.run_until_crossing(first + 110)
+
+    # one write sets the delay from 5 to 3 and the enable, so S is the first crossing written after it
+    while timing.strobe_cycle is None or bench.edge != timing.strobe_cycle + 1:
+        await FallingEdge(dut.clk_i)
+    await bench.write(bench.link_address(link, REG_LINK_CTRL), 0x5 | (delays[link] << 8))
+    write_edge = bench.edge
+    since = timing.crossing + 1 - delays[link]
+
+    # the first accept starts after S and clears joining, the second starts four crossings before S
+    now = timing.crossing
+    for crossing in range(now, now + 40):
+        timing.requests.pop(crossing, None)
+    joining_target = since + 2 + 8
+    older_target = since + 2 - 4
+    timing.request(now + 12, target=joining_target, offset=1, force=True)
+    timing.request(now + 13, target=older_target, offset=1, force=True)
+    for crossing in range(now + 40, now + 200, 6):
+        timing.request(crossing)
+    bench.plan_pulses()
+    await bench.run_until_crossing(now + 220)
+    await bench.drain()
+
+    older = [event for event in bench.model.events if event.queued and event.edge > write_edge and event.crossing == now + 13]
+    if len(older) != 1:
+        bench.error(f"{len(older)} events accepted in crossing {now + 13}")
+    for event in older:
+        if event.start - since >= 0:
+            bench.error(f"{event.describe()} starts {event.start - since} crossings after S")
+        fragments = bench.fragments_of(event)
+        live_bits = {header.live >> link & 1 for header, _ in fragments.values()}
+        if link in fragments or live_bits != {0}:
+            bench.error(
+                f"{event.describe()}: window starts {since - event.start} crossings before S = {since}, "
+                f"which link {link} never wrote under its new delay, but the link has a fragment "
+                f"({link in fragments}) and live bits {sorted(live_bits)}"
+            )
+    bench.finish(minimum_fragments=bench.config.links * 10)
+
+
 def run_findings(config: BuildConfig, testcase: str, seed: int):
     run(
         "test_top_findings",
@@ -265,3 +330,8 @@ def test_strobe_lost_while_window_open():
 @pytest.mark.xfail(strict=True, reason="strobes closer than the copy takes overwrite ring rows that an event has started to read")
 def test_fast_strobes_during_copy():
     run_findings(SMALLEST, "fast_strobes_during_copy", 407)
+
+
+@pytest.mark.xfail(strict=True, reason="joining clears at the first accept, so a later accept with an older window includes the link")
+def test_older_window_after_join():
+    run_findings(SMALLEST, "older_window_after_join", 409)
