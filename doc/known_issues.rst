@@ -26,11 +26,11 @@ flags, two after an irregular strobe and one after a link joins.
        (``test_top_findings::test_health_write_meets_strobe``, failing,
        marked expected to fail)
      - The link ingress registers its control once, and the row that a strobe
-       closes is scored one cycle after the strobe, so error weight, error
-       limit, stuck limit, rejoin count and auto-rejoin written in the
-       strobe's own cycle already apply to that row. A weight raised from 16
-       to 64 in that cycle gives a score of 64 where the specification gives
-       16, and a rejoin can come one crossing early.
+       closes is scored one cycle after the strobe, so an error weight, error
+       limit or stuck limit written in the strobe's own cycle already applies
+       to that row. A weight raised from 16 to 64 in that cycle gives a score
+       of 64 where the specification gives 16, and a lowered limit
+       quarantines the link one crossing early.
    * - Accept queued before an irregular strobe
        (``test_top_findings::test_strobe_lost_while_window_open``, failing,
        marked expected to fail)
