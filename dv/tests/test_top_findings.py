@@ -114,7 +114,7 @@ async def amp_min_after_accept(dut):
     old_rule = [event for event in model.events if event.queued and event.edge < write_edge - 1]
     invalid = 0
     for event in old_rule:
-        for link, (_, words) in bench.fragments_of(event).items():
+        for _, words in bench.fragments_of(event).values():
             for channel in range(bench.config.channels):
                 invalid += bool(record_flags(words, channel) & FLAG_PHASE_INVALID)
     if len(old_rule) < accepts:
