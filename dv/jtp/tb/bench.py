@@ -125,6 +125,8 @@ class JtpBench:
         self.reset_hooks = []
         self.check_sent = True
         self.sent_checks = 0
+        # a random source for the inputs that no valid, strobe, accept or select qualifies
+        self.noise = None
 
     def error(self, message: str):
         self.errors.append(f"cycle {self.cycle}: {message}")
@@ -251,24 +253,37 @@ class JtpBench:
                 timing.issued.append((cycle, None, accept_evid))
             if strobe and timing.strobe_cycle == cycle:
                 self.links.on_strobe(cycle, timing.crossing, timing.interval(timing.crossing))
+            noise = self.noise
             drive("strobe_i", strobe)
-            drive("strobe_evid_i", strobe_evid)
+            drive("strobe_evid_i", strobe_evid if strobe or noise is None else noise.randrange(1 << 24))
             if strobe:
                 drive("strobe_bcid_i", strobe_bcid)
+            elif noise is not None:
+                drive("strobe_bcid_i", noise.randrange(1 << 12))
             drive("accept_i", accept)
             if accept:
                 drive("accept_bcid_i", accept_bcid)
                 drive("accept_evid_i", accept_evid)
                 self.accept_cycles[accept_evid] = cycle
+            elif noise is not None:
+                drive("accept_bcid_i", noise.randrange(1 << 12))
+                drive("accept_evid_i", noise.randrange(1 << 24))
             frames = list({link: (link, data, error) for link, data, error in self.links.step(cycle)}.values())
             valid = errors = 0
             for link, data, error in frames:
                 valid |= 1 << link
                 errors |= error << link
                 link_data = (link_data & ~(frame_mask << (128 * link))) | (data << (128 * link))
+            if noise is not None:
+                # data and error flags of the links without a frame change at random
+                idle = ~valid & ((1 << config.links) - 1)
+                errors |= noise.randrange(1 << config.links) & idle
+                for link in range(config.links):
+                    if idle >> link & 1:
+                        link_data = (link_data & ~(frame_mask << (128 * link))) | (noise.randrange(1 << 128) << (128 * link))
             drive("link_valid_i", valid)
             drive("link_error_i", errors)
-            if frames:
+            if frames or noise is not None:
                 drive("link_data_i", link_data)
 
             # apb
@@ -294,6 +309,14 @@ class JtpBench:
                     drive("pstrb_i", pstrb)
             if finished is not None and not finished.write:
                 self.check_read(finished)
+            if noise is not None and not apb.busy and apb_signals is not None and not apb_signals[0]:
+                # the APB inputs that PSEL qualifies change at random while it is low; PENABLE
+                # stays low, as the protocol requires
+                drive("pwrite_i", noise.randrange(2))
+                drive("paddr_i", noise.randrange(1 << 12))
+                drive("pwdata_i", noise.randrange(1 << 32))
+                drive("pstrb_i", noise.randrange(16))
+                apb_signals = (0, None, None, None, None, None)
 
             # model
             if not in_reset:
