@@ -1077,7 +1077,7 @@ class JtpModel:
             if take is None or take + reads > expiry + 1:
                 full_possible = False
             latest = self.latest_take(entry, words_before)
-            if latest is not None and latest + READ_CYCLES_A_WORD * reads <= expiry + 1:
+            if latest is not None and latest + READ_CYCLES_A_WORD * self.full_words(entry) <= expiry + 1:
                 # the bound on the reads holds only while strobes are eight cycles apart
                 first = take if take is not None else entry.cycle
                 if not any(first < cycle <= expiry for cycle in self.short_strobes):

@@ -272,12 +272,13 @@ def test_expiry_during_ring_reads():
     assert outcomes == {"expired"}
     _, outcomes = accept_near_reach(False, 503, [8])
     assert outcomes == {"expired", "full"}
-    _, outcomes = accept_near_reach(False, 501, [8, 8, 8])
+    _, outcomes = accept_near_reach(False, 499, [8] * 5)
     assert outcomes == {"full"}
+    # taken within 16 cycles, and the reads end within three cycles a word of the fragment
     _, outcomes = accept_near_reach(True, 495, [8] * 9)
+    assert outcomes == {"expired", "full"}
+    _, outcomes = accept_near_reach(True, 494, [8] * 8 + [8, 12])
     assert outcomes == {"full"}
     # strobes closer than eight cycles can stall the reads, so the bound on them no longer holds
-    _, outcomes = accept_near_reach(True, 495, [8] * 8 + [3])
-    assert outcomes == {"expired", "full"}
-    _, outcomes = accept_near_reach(True, 495, [8] * 7 + [3, 8])
+    _, outcomes = accept_near_reach(True, 494, [8] * 8 + [3, 12])
     assert outcomes == {"expired", "full"}

@@ -107,14 +107,14 @@ async def full_queue(dut):
 
 @cocotb.test()
 async def ring_reach(dut):
-    # accepts for crossings 495 to 510 old, with tower readout: from 504 on they expire at once,
+    # accepts for crossings 494 to 510 old, with tower readout: from 504 on they expire at once,
     # and from 502 on they expire before the record and the sixteen rows can be read
     bench = JtpBench(dut, Scenario(seed=37, towers=True, honor_busy=False))
     await bench.bring_up()
     timing = bench.timing
     await bench.run_until_crossing(timing.crossing + 520)
     start = bench.plan_from(2)
-    distances = (495, 500, 501, 502, 503, 504, 505, 510, 503, 504)
+    distances = (494, 500, 501, 502, 503, 504, 505, 510, 503, 504)
     for index, dist in enumerate(distances):
         crossing = start + 4 * index
         timing.request(crossing, crossing - dist, offset=0 if index < 8 else 7)
@@ -122,7 +122,7 @@ async def ring_reach(dut):
     await bench.drain()
     await bench.check_counters()
 
-    # an accept in a strobe's cycle for a crossing 495 old leaves nine crossings for the take and
+    # an accept in a strobe's cycle for a crossing 494 old leaves ten crossings for the take and
     # the reads, one 502 old leaves 16 cycles, fewer than the 17 reads need after the take
     outcomes = [entry.outcome for entry in bench.model.entries]
     expected = ["full", None, None, "expired", "expired", "expired", "expired", "expired", "expired", "expired"]
