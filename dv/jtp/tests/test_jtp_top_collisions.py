@@ -9,11 +9,14 @@ from jtp.model.jtp_model import (
     CTRL_ENABLE,
     CTRL_TOWERS,
     REG_CTRL,
+    REG_EVID_MISMATCH,
+    REG_INVALID,
     REG_ORBIT,
     REG_STATUS,
     REG_STICKY,
     REG_SWAP_BCID,
     REG_SWAP_CTRL,
+    REG_TIMING_ERRORS,
 )
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, LINKS_8, run_jtp
@@ -30,7 +33,6 @@ async def sticky_and_counters(dut):
     bench = JtpBench(dut, Scenario(seed=211, ready_probability=0.9))
     await bench.bring_up()
     timing = bench.timing
-    model = bench.model
     ctrl = CTRL_ENABLE | CTRL_TOWERS
     offsets = {"clear": set(), "sticky": set(), "read": set(), "jump": set()}
     for offset in OFFSETS:
@@ -45,12 +47,12 @@ async def sticky_and_counters(dut):
             elif kind == "clear":
                 transfer = await bench.transfer_at(strobe + offset, True, REG_CTRL, ctrl | CTRL_CLEAR)
             else:
-                transfer = await bench.transfer_at(strobe + offset, False, 0x124)
+                transfer = await bench.transfer_at(strobe + offset, False, REG_TIMING_ERRORS)
             offsets[kind].add(transfer.edge - strobe)
             await bench.wait_cycles(12)
             await bench.read(REG_STICKY)
-            await bench.read(0x124)
-            await bench.read(0x104)
+            await bench.read(REG_TIMING_ERRORS)
+            await bench.read(REG_INVALID)
 
         # an accept whose event ID differs from the announced one
         crossing = timing.crossing + 2
@@ -61,7 +63,7 @@ async def sticky_and_counters(dut):
         offsets["jump"].add(transfer.edge - accept)
         await bench.wait_cycles(12)
         await bench.read(REG_STICKY)
-        await bench.read(0x128)
+        await bench.read(REG_EVID_MISMATCH)
     await bench.drain()
     for address in COUNTERS:
         await bench.read(address)

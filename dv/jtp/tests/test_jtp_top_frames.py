@@ -1,6 +1,7 @@
 import cocotb
 import pytest
 
+from jtp.model.jtp_model import LINK_CTRL
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, LINKS_8, run_jtp
 
@@ -16,7 +17,7 @@ async def frame_floods(dut):
     config = bench.config
     timing = bench.timing
     rng = bench.rng
-    await bench.write(bench.link_address(3, 0x00), 0x4 | bench.delays[3] << 8)
+    await bench.write(bench.link_address(3, LINK_CTRL), 0x4 | bench.delays[3] << 8)
     flooded = 0
     for round in range(12):
         crossing = timing.crossing + 2

@@ -1,7 +1,7 @@
 import cocotb
 import pytest
 
-from jtp.model.jtp_model import LINK_CTRL, REG_LIVE
+from jtp.model.jtp_model import LINK_CLEAN, LINK_CTRL, LINK_STATUS, REG_LIVE
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, run_jtp
 
@@ -11,8 +11,8 @@ LINK = 6
 
 
 async def read_link(bench: JtpBench, link: int):
-    await bench.read(bench.link_address(link, 0x0C))
-    await bench.read(bench.link_address(link, 0x10))
+    await bench.read(bench.link_address(link, LINK_STATUS))
+    await bench.read(bench.link_address(link, LINK_CLEAN))
     await bench.read(REG_LIVE)
 
 

@@ -1,12 +1,21 @@
 import cocotb
 import pytest
 
-from jtp.model.jtp_model import CTRL_ENABLE, CTRL_TOWERS, LINK_CTRL, REG_CTRL, REG_STATUS, REG_STICKY, REG_SWAP_BCID, REG_SWAP_CTRL
+from jtp.model.jtp_model import (
+    CTRL_ENABLE,
+    CTRL_TOWERS,
+    LINK_CLEAN,
+    LINK_CTRL,
+    REG_CTRL,
+    REG_STATUS,
+    REG_STICKY,
+    REG_SWAP_BCID,
+    REG_SWAP_CTRL,
+)
 from jtp.tb.bench import JtpBench, Scenario
+from jtp.tb.drivers import EVID_MASK
 from jtp_top import DEFAULT, LINKS_8, run_jtp
 from tb.apb_driver import ApbTransfer
-
-EVID_MASK = 0xFFFFFF
 
 # BCID and event ID offsets that an ignored strobe carries against the strobe before it
 IGNORED_BCID_STEP = 5
@@ -125,7 +134,7 @@ async def writes_at_ignored_strobes(dut):
             await bench.write(REG_SWAP_BCID, (timing.bcid_of(crossing + 1) - model.align) % timing.orbit)
             transfer = await bench.transfer_at(strobe + offset, True, REG_SWAP_CTRL, 1)
         met[kind].add(transfer.edge - strobe)
-        await bench.read(bench.link_address(link, 0x10))
+        await bench.read(bench.link_address(link, LINK_CLEAN))
         await bench.read(REG_STATUS)
         await bench.run_until_crossing(crossing + 12)
     await bench.drain()
