@@ -1,7 +1,7 @@
 import cocotb
 import pytest
 
-from jtp.model.jtp_model import LINK_CLEAN, LINK_CTRL, LINK_STATUS, REG_LIVE
+from jtp.model.jtp_model import LINK_CLEAN, LINK_CTRL, LINK_HEALTH, LINK_STATUS, LINK_STUCK, REG_LIVE
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, run_jtp
 
@@ -84,6 +84,72 @@ async def disable_meets_quarantine(dut):
     bench.finish(minimum_fragments=len(OFFSETS) * 2)
 
 
-@pytest.mark.parametrize("testcase", ["force_meets_rejoin", "disable_meets_quarantine"])
+async def health_round(bench: JtpBench, link: int, field: str, offset: int) -> int:
+    # one link, with settings under which the strobe in cycle s quarantines or rejoins it only
+    # when it sees the value of a health write completing at s + offset
+    timing = bench.timing
+    control = bench.link_address(link, LINK_CTRL)
+    health = bench.link_address(link, LINK_HEALTH)
+    stuck = bench.link_address(link, LINK_STUCK)
+    if field == "rejoin":
+        await bench.write(stuck, 0 | 100 << 16)
+        await bench.write(control, 0x7)
+        await bench.run_until_crossing(timing.crossing + 12)
+        await bench.write(control, 0x5)
+        value, address = 0 | 5 << 16, stuck
+    elif field == "stuck":
+        await bench.write(health, 0 | 100 << 16)
+        await bench.write(stuck, 64 | 100 << 16)
+        value, address = 3 | 100 << 16, stuck
+    elif field == "limit":
+        await bench.write(health, 16 | 100 << 16)
+        value, address = 16 | 16 << 16, health
+    else:
+        await bench.write(health, 1 | 32 << 16)
+        value, address = 32 | 32 << 16, health
+    crossing = timing.crossing + 3
+    if field == "stuck":
+        for missing in range(crossing - 2, crossing + 1):
+            bench.links.faults[link].planned[missing] = "drop"
+    elif field != "rejoin":
+        bench.links.faults[link].planned[crossing] = "frame_error"
+    await bench.run_until_crossing(crossing)
+    strobe = timing.strobe_cycle + 8
+    transfer = await bench.transfer_at(strobe + offset, True, address, value)
+    timing.request(crossing + 2, crossing + 2 - bench.model.align, offset=5)
+    await bench.run_until_crossing(crossing + 3)
+    await read_link(bench, link)
+    return transfer.edge - strobe
+
+
+@cocotb.test()
+async def health_writes_at_strobes(dut):
+    # error limit, error weight, stuck limit and rejoin count written around the strobe whose
+    # health update they decide, each round on a link of its own
+    bench = JtpBench(dut, Scenario(seed=255, delays=[0] * 16, ready_probability=0.9))
+    bench.check_sent = False
+    await bench.bring_up()
+    offsets = {}
+    cases = [(field, offset) for field in ("limit", "weight", "stuck", "rejoin") for offset in (-1, 0, 1, 2)]
+    for link, (field, offset) in enumerate(cases[: bench.config.links]):
+        seen = await health_round(bench, link, field, offset)
+        offsets.setdefault(field, set()).add(seen)
+    await bench.run_until_crossing(bench.timing.crossing + 8)
+    for link in range(bench.config.links):
+        await read_link(bench, link)
+    await bench.drain()
+    await bench.check_counters()
+    quarantines = {}
+    for link, (field, _) in enumerate(cases[: bench.config.links]):
+        quarantines.setdefault(field, set()).add(bench.model.link_counters[link]["quarantines"].exact())
+    bench.dut._log.info(f"health writes completed at {offsets} cycles from the strobe, quarantines {quarantines}")
+    if not all({0, 1} <= seen for seen in offsets.values()):
+        bench.error(f"health writes completed at {offsets} cycles from the strobe")
+    if any(quarantines[field] != {0, 1} for field in ("limit", "weight", "stuck")):
+        bench.error(f"the writes did not decide the quarantine: {quarantines}")
+    bench.finish(minimum_fragments=len(offsets))
+
+
+@pytest.mark.parametrize("testcase", ["force_meets_rejoin", "disable_meets_quarantine", "health_writes_at_strobes"])
 def test_quarantine(testcase):
     run_jtp("test_jtp_top_quarantine", testcase, DEFAULT)
