@@ -26,3 +26,8 @@ def test_corner_cases(build):
 @pytest.mark.parametrize("build", list(CORNERS))
 def test_corner_strobes(build):
     run_jtp("test_jtp_top_strobes", "strobe_runs", CORNERS[build])
+
+
+@pytest.mark.parametrize("build", list(CORNERS))
+def test_corner_registers(build):
+    run_jtp("test_jtp_top_registers", "reset_values", CORNERS[build])
