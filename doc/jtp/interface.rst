@@ -204,7 +204,11 @@ counts consecutive clean crossings of the link. It restarts at zero on an
 errored crossing and on a write that changes the arrival delay. A quarantined
 link rejoins at a strobe when force-quarantine is clear, auto-rejoin is set,
 and the clean run reaches the rejoin count (a count of zero acts as one). At
-the rejoin the score and the causes clear. Clearing a link's enable clears its
+the rejoin the score and the causes clear. The rejoin is judged after the
+score and the causes of the same strobe. A link quarantined by its score at a
+strobe whose clean run already reaches the rejoin count, as after the error
+limit is written below the score, therefore rejoins at that strobe, and the
+quarantine counter still counts the entry. Clearing a link's enable clears its
 quarantine, causes, score, clean run and joining bit. The quarantine counter
 counts every entry into quarantine.
 
@@ -650,6 +654,7 @@ Swap taking effect and a write arming the swap  the arm is clear afterwards, and
 Two accepts for the same crossing               both queued as separate entries
 Global enable cleared and queued accepts        entries whose processing has not started expire
 Delay write and a strobe that ends a clean run  as stated under the per-link registers
+Score quarantine and rejoin at one strobe       the link rejoins, the entry is counted
 ==============================================  =========================================================
 
 A link's ring port serves one processing read, one row write and readout reads

@@ -293,9 +293,10 @@ module sch_jtp_link_ingress
   assign set_stuck = scored && row_status.missing && stuck_hit;
   assign set_score = scored && (ctrl_i.error_limit != '0) &&
                      (row_errored ? score_hit_up : score_hit_down);
-  // A score cause raised by a limit written under the score does not hold off the rejoin.
-  assign rejoin = counted && quarantined && !ctrl_i.force_quarantine && ctrl_i.auto_rejoin &&
-                  clean_reaches;
+  // a score cause raised by a limit written under the score never holds off the rejoin, even
+  // at the strobe that raises it
+  assign rejoin = counted && (quarantined || set_score) && !ctrl_i.force_quarantine &&
+                  ctrl_i.auto_rejoin && clean_reaches;
   assign entering = !quarantined && (set_forced || set_stuck || set_score);
 
   // joining, K - A - S for the crossing that the strobe opens

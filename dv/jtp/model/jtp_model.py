@@ -740,7 +740,7 @@ class JtpModel:
             link.score = min(link.score + link.weight, link.limit)
             link.clean_run = 0
         else:
-            link.score = max(link.score - 1, 0)
+            link.score = min(max(link.score - 1, 0), link.limit)
             link.clean_run = min(link.clean_run + 1, 0xFFFF)
         link.missing_run = link.missing_run + 1 if row.missing else 0
         entering = False

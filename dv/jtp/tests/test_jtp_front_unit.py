@@ -263,9 +263,10 @@ class LinkHealth:
             self.run_start = row_crossing
 
         forced = bool(ctrl["force_quarantine"])
+        entering = not was_quarantined and (forced or set_stuck or set_score)
         rejoin = (
             counted
-            and self.quarantined
+            and (self.quarantined or set_score)
             and not forced
             and ctrl["auto_rejoin"]
             and self.clean_run >= max(ctrl["rejoin_count"], 1)
@@ -290,7 +291,7 @@ class LinkHealth:
             self.joining = signed16(opened - self.first_crossing) < 0
         elif strobe and signed16(opened - self.first_crossing) >= 0:
             self.joining = False
-        return errored, self.quarantined and not was_quarantined, rejoin
+        return errored, entering, rejoin
 
 
 class IngressBench:

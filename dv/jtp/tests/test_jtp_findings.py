@@ -1,0 +1,89 @@
+import cocotb
+import pytest
+
+from jtp.model.jtp_model import LINK_CTRL, LINK_HEALTH, LINK_STATUS, REG_LIVE
+from jtp.tb.bench import JtpBench, Scenario
+from jtp_top import DEFAULT, run_jtp
+
+LINK = 3
+WEIGHT = 16
+ERRORS = 3
+LOW_LIMIT = 8
+
+
+async def raise_score(bench: JtpBench) -> int:
+    # three errored crossings on one link, then clean ones, so its score sits well above LOW_LIMIT
+    start = bench.plan_from(6)
+    for crossing in range(start, start + ERRORS):
+        bench.links.faults[LINK].planned[crossing] = "frame_error"
+    for crossing in range(start, start + 40, 4):
+        bench.timing.request(crossing + 6, crossing)
+    await bench.run_until_crossing(start + ERRORS + bench.delays[LINK] + 2)
+    return start
+
+
+async def after_strobe(bench: JtpBench, phase: int):
+    strobe = bench.timing.strobe_cycle
+    await bench.wait_until(lambda: bench.timing.strobe_cycle != strobe, 64, "a strobe")
+    await bench.wait_cycles(phase)
+
+
+async def read_status_through_crossing(bench: JtpBench) -> list[int]:
+    # link status and the live mask, read back to back from a strobe to the next one
+    values = []
+    await after_strobe(bench, 0)
+    for _ in range(3):
+        values.append(await bench.read(bench.link_address(LINK, LINK_STATUS)))
+    await bench.read(REG_LIVE)
+    return values
+
+
+@cocotb.test()
+async def limit_below_score_meets_rejoin(dut):
+    # The error limit is written below the score of an active link whose clean run already meets
+    # the rejoin count. The next clean crossing quarantines the link by its score, and the same
+    # strobe finds it quarantined with the clean run at the rejoin count, so it rejoins at once.
+    scenario = Scenario(seed=301, delays=[1] * 16, weight=WEIGHT, error_limit=256, rejoin_count=1)
+    bench = JtpBench(dut, scenario)
+    await bench.bring_up()
+    await raise_score(bench)
+    await after_strobe(bench, 3)
+    await bench.write(bench.link_address(LINK, LINK_HEALTH), WEIGHT | LOW_LIMIT << 16)
+    values = await read_status_through_crossing(bench)
+    for value in values:
+        if value >> 1 & 1:
+            bench.error(f"link {LINK} still quarantined after the strobe that met its rejoin count: 0x{value:08x}")
+    for _ in range(4):
+        await read_status_through_crossing(bench)
+    bench.timing.requests = {}
+    await bench.drain()
+    await bench.check_counters()
+    bench.finish(minimum_fragments=3)
+
+
+@cocotb.test()
+async def limit_below_score_in_quarantine(dut):
+    # The score is held between zero and the error limit, also when the limit is written below
+    # the score of a link that is already quarantined and then sees clean crossings.
+    scenario = Scenario(seed=303, delays=[1] * 16, weight=WEIGHT, error_limit=256, rejoin_count=1)
+    bench = JtpBench(dut, scenario)
+    await bench.bring_up()
+    await raise_score(bench)
+    await bench.write(bench.link_address(LINK, LINK_CTRL), 0x7 | bench.delays[LINK] << 8)
+    await bench.write(bench.link_address(LINK, LINK_HEALTH), WEIGHT | LOW_LIMIT << 16)
+    for _ in range(3):
+        for value in await read_status_through_crossing(bench):
+            if value >> 16 > LOW_LIMIT:
+                bench.error(f"link {LINK} score {value >> 16} above its error limit {LOW_LIMIT}")
+    await bench.write(bench.link_address(LINK, LINK_CTRL), 0x5 | bench.delays[LINK] << 8)
+    for _ in range(3):
+        await read_status_through_crossing(bench)
+    bench.timing.requests = {}
+    await bench.drain()
+    await bench.check_counters()
+    bench.finish(minimum_fragments=3)
+
+
+@pytest.mark.parametrize("testcase", ["limit_below_score_meets_rejoin", "limit_below_score_in_quarantine"])
+def test_findings(testcase):
+    run_jtp("test_jtp_findings", testcase, DEFAULT)
