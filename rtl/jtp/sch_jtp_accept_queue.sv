@@ -87,8 +87,8 @@ module sch_jtp_accept_queue
     end
   end
 
-  // Entries that have not started processing expire on every cycle that the enable is clear,
-  // not only on its falling edge, so an entry still in the admission stage is caught a cycle later.
+  // unstarted entries expire in every cycle with the enable clear, not only at its fall, so an
+  // entry still in admission is caught a cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expired <= '0;

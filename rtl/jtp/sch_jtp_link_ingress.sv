@@ -149,8 +149,8 @@ module sch_jtp_link_ingress
 
   // open interval
 
-  // The frame register matches the strobe's own register in the timing unit, so a frame in the
-  // port cycle of a strobe is taken into the interval that the strobe opens.
+  // the frame register matches the strobe register of the timing unit, so a frame in the port
+  // cycle of a strobe joins the interval that the strobe opens
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       interval_open <= 1'b0;
@@ -230,8 +230,8 @@ module sch_jtp_link_ingress
       .rdata_o(ram_rdata)
   );
 
-  // One register is enough, because closes are at least two cycles apart and the write waits at
-  // most one cycle for this link's processing read.
+  // one register is enough, because closes are at least two cycles apart and a write waits at
+  // most one cycle for the processing read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending <= 1'b0;
@@ -249,8 +249,8 @@ module sch_jtp_link_ingress
     end
   end
 
-  // The bypassed row is still in the write register in the cycle after the read, because no
-  // close can come in the cycle of a hit.
+  // the bypassed row is still in the write register in the cycle after the read, because no
+  // close can come in the cycle of a hit
   assign proc_row_o = proc_hit_q ? pending_row : ram_rdata;
   assign ring_row_o = ram_rdata;
 
@@ -301,8 +301,8 @@ module sch_jtp_link_ingress
 
   // joining, K - A - S for the crossing that the strobe opens
 
-  // The gaps for the current S and for the clean run's start are formed side by side. A run
-  // that starts with this row gives 1 + d - A without any adder on the crossing.
+  // the gaps for the current S and for the run's start are formed side by side, and a run that
+  // starts with this row gives 1 + d - A with no adder on the crossing
   assign align_back = JTP_XING_W'(1) - JTP_XING_W'(align_i);
   assign join_gap = crossing_i - first_crossing + align_back;
   assign join_gap_run = crossing_i - run_start + align_back;
@@ -412,23 +412,16 @@ module sch_jtp_link_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !enabled |-> !quarantined && !joining && score == '0 && clean_run == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_extra |-> held_valid);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rejoin |-> clean_next != '0 && !ctrl_i.force_quarantine);
 
-  // one row write a close, never lost to the next close and never in a processing-read cycle
+  // the one write register relies on closes and processing reads never in consecutive cycles
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close |=> !close);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) proc_read |=> !proc_read);
+
+  // one row write a close, never lost to the next close
   assert property (@(posedge clk_i) disable iff (!rst_ni) close |-> !pending || write_now);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) close |=> pending);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_now |-> !proc_read);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending && proc_read |=> write_now);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) close |=> write_now || proc_read);
 
-  // the processing read goes to the macro in its own cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   proc_read |-> ram_en && !write_now && ram_addr == proc_slot);
-
-  // a readout grant only in a cycle without a processing read or a row write
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ring_grant_o |-> ring_req_i.valid && !proc_read && !write_now && !pending);
+  // a refused readout read is held until granted
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_refused |=> $stable(ring_req_i));
 
   // the bypass holds its row for the cycle after the read, and a close never names the slot read

@@ -19,9 +19,9 @@ module sch_jtp_merge #(
     output logic [DEPTH-1:0][DATA_W-1:0] list_data_o
 );
 
-  // A larger key ranks higher, and keys of valid items are distinct. An empty item ranks below
-  // every valid one, and empty items among themselves keep their index order, so that the ranks
-  // of a group are always a permutation and each slot takes exactly one item.
+  // larger keys rank higher and keys of valid items are distinct. empty items rank below valid
+  // ones and keep their index order among themselves, so the ranks of a group are a permutation
+  // and each slot takes exactly one item
 
   typedef struct packed {
     logic valid;
@@ -116,9 +116,9 @@ module sch_jtp_merge #(
     end
   end
 
-  // Both lists are sorted, so the new items above a list item form a prefix of the new list, and
-  // the list items above a new item form a prefix of the list. The rank of an item is its index
-  // plus the length of that prefix, read off the thermometer of comparisons.
+  // both lists are sorted, so the new items above a list item are a prefix of the new list and
+  // the list items above a new item are a prefix of the list. an item's slot is its index plus
+  // the length of that prefix, read off the thermometer of comparisons
   always_comb begin
     for (int k = 0; k < DEPTH; k++) begin
       for (int i = 0; i < New; i++) begin

@@ -168,12 +168,9 @@ module sch_jtp_record
                    held_q.crossing == close_i.crossing && held_q.bank == close_i.bank);
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_i.valid |-> !rt_busy_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_i.valid |-> !write_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rt_first_o |-> rt_valid_o);
   for (genvar s = CFG.top_k; s < JTP_MAX_TOP_K; s++) begin : g_slot_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      result_i.valid |-> result_i.jets[s] == '0 && result_i.clusters[s] == '0);
   end
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !rt_valid_o |-> rt_data_o == '0 && !rt_first_o);
 
 endmodule

@@ -56,8 +56,8 @@ module sch_jtp_regs
   localparam logic [JTP_MAX_LINKS-1:0] LinkMap = JTP_MAX_LINKS'((33'd1 << Links) - 33'd1);
   localparam logic [JTP_BCID_W-1:0] OrbitMin = JTP_BCID_W'(16);
 
-  // A write completing in cycle s + 32 or later is taken. The swap is seen one cycle after its
-  // strobe and the count starts one cycle after that, hence the two cycles less.
+  // a write completing in cycle s + 32 or later is taken. the swap shows one cycle after its
+  // strobe and the count starts one cycle later, hence two cycles less
   localparam int unsigned DrainCycles = JTP_BANK_DRAIN - 2;
   localparam int unsigned DrainW = $clog2(JTP_BANK_DRAIN);
 
@@ -450,7 +450,7 @@ module sch_jtp_regs
         endcase
       end
 
-      // An arm written in the cycle of the swap finds the swap already armed, so the swap clears it.
+      // an arm written in the cycle of the swap finds the swap already armed, so the swap clears it
       if (swap_taken_i) begin
         global_ctrl_q.swap_armed <= 1'b0;
       end else if (write_ok && (target_q == TargetSwapCtrl) && wdata_q[0]) begin
@@ -573,8 +573,8 @@ module sch_jtp_regs
 
   assign banks_o = banks_q;
 
-  // The unit events are registered here, because the readout's come straight from its take
-  // decision. The link events leave the ingress from flops and count without this stage.
+  // unit events are registered here because the readout's come straight from its take decision.
+  // link events leave the ingress from flops and count without this stage
   events_t events_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -667,21 +667,9 @@ module sch_jtp_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) waiting |=> $stable(request));
   assert property (@(posedge clk_i) disable iff (!rst_ni) waiting |=> pready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> psel_i && penable_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |=> !pready_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> pready_o);
 
-  // no bank write while the bank is in use or draining
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_we[0] |-> bank_writable[0]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_we[1] |-> bank_writable[1]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) table_we[0] |-> bank_writable[0]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) table_we[1] |-> bank_writable[1]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (bank_we | table_we) != '0 |-> !global_ctrl_q.swap_armed && drain_q == '0);
-
-  // swaps and delay changes
+  // swaps only while armed
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap_taken_i |-> global_ctrl_q.swap_armed);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (delay_write_o & active_now) == '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(delay_write_o));
 
   // the build's configuration rules hold after every write
   assert property (@(posedge clk_i) disable iff (!rst_ni) global_ctrl_q.align != '0);

@@ -37,8 +37,8 @@ module sch_jtp_sorter
     logic [JTP_MAX_LINKS-1:0] inactive_links;
   } tag_t;
 
-  // Equal energies rank by position, earlier first, so the key holds the energy above the
-  // inverted position.
+  // equal energies rank by position, earlier first, so the key holds the energy above the
+  // inverted position
   logic [JTP_BLOCKS-1:0][JetKeyW-1:0] jet_key;
   logic [JTP_BLOCKS-1:0][ClusterKeyW-1:0] cluster_key;
   logic [JTP_BLOCKS-1:0][0:0] jet_data;

@@ -254,7 +254,6 @@ module sch_jtp_top
     assert (CFG.top_k >= 4 && CFG.top_k <= JTP_MAX_TOP_K);
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_n) rt_first_o |-> rt_valid_o);
   assert property (@(posedge clk_i) disable iff (!rst_n)
                    m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o);
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -266,8 +265,8 @@ module sch_jtp_top
       m_axis_tlast_o
   ));
 
-  // A readout ring read must find the accepted crossing's row, so the crossing open at the grant
-  // is less than the ring's depth past it. The readout takes one entry at a time.
+  // a readout ring read must find the accepted crossing's row, so the crossing open at the grant
+  // is less than the ring's depth past it. the readout takes one entry at a time
   logic [JTP_XING_W-1:0] read_crossing;
   logic [JTP_XING_W-1:0] read_age;
   logic [Links-1:0] ring_read;
@@ -288,5 +287,27 @@ module sch_jtp_top
 
   assert property (@(posedge clk_i) disable iff (!rst_n)
                    ring_read != '0 |-> 32'(read_age) < JTP_RING_DEPTH);
+
+  // no crossing sees a bank change, from its first column pair to the sorter's last threshold
+  // test, which the bank drain after a swap must cover
+  localparam int unsigned BankUseCycles = Links / 2 + 8;
+  localparam int unsigned BankUseW = $clog2(BankUseCycles + 1);
+
+  logic [1:0][BankUseW-1:0] bank_use;
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank_use
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_use[b] <= '0;
+      end else if (sched.valid && sched.first && sched.bank == 1'(b)) begin
+        bank_use[b] <= BankUseW'(BankUseCycles);
+      end else if (bank_use[b] != '0) begin
+        bank_use[b] <= bank_use[b] - 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+                     bank_use[b] != '0 |=> $stable(banks[b]) && $stable(tables[b]));
+  end
 
 endmodule

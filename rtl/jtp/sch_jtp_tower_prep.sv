@@ -37,8 +37,8 @@ module sch_jtp_tower_prep
   logic [JTP_MAX_LINKS-1:0] zeroed_links;
   logic [JTP_MAX_LINKS-1:0] inactive_links;
 
-  // The rows of a pair arrive in the cycle after its schedule entry, so the entry is delayed to
-  // line up with them. The links in use are sampled once, with the first pair, for the crossing.
+  // rows of a pair arrive in the cycle after its schedule entry, so the entry is delayed to line
+  // up with them. the links in use are sampled once, with the first pair, for the crossing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sched_q <= '0;

@@ -157,8 +157,8 @@ module sch_jtp_window
   logic [3:2][JTP_ROWS-3:2] cluster_b;
   logic [3:2][1:0][CoreHalfW-1:0] core_half_b;
 
-  // Pairs of the window must be consecutive pairs of one crossing, so a crossing cut short
-  // never lends its columns to the next one.
+  // pairs of the window must be consecutive pairs of one crossing, so a crossing cut short
+  // never lends its columns to the next one
   assign window_ok = tag_q[0].valid && tag_q[1].valid && tag_q[2].valid &&
       tag_q[0].crossing == tag_q[1].crossing && tag_q[1].crossing == tag_q[2].crossing &&
       {1'b0, tag_q[0].pair} + 1'b1 == {1'b0, tag_q[1].pair} &&

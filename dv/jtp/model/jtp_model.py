@@ -322,6 +322,9 @@ class Entry:
     lost_maybe: bool = False
     previous: object = None
     words_before: int = 0
+    # records of the same crossing written again (after a raised alignment latency) before the
+    # entry was seen; the readout ships the record that the ring holds when it takes the entry
+    rewrites: list = field(default_factory=list)
 
     def describe(self) -> str:
         return f"accept {self.index} (cycle {self.cycle}, crossing {self.crossing}, BCID {self.bcid}, event ID 0x{self.evid:06x})"
@@ -831,6 +834,8 @@ class JtpModel:
             if entry.crossing == processing.crossing and entry.record_cycle is None and entry.expired_cycle is None:
                 entry.record_cycle = cycle
                 entry.processing = processing
+            elif entry.crossing == processing.crossing and entry.seen is None and entry.processing is not None:
+                entry.rewrites.append(processing)
 
     # accepts
     def on_accept(self, cycle: int, accept_bcid: int, accept_evid: int):
@@ -1050,8 +1055,7 @@ class JtpModel:
                 expired_possible = False
         if expired_possible:
             outcomes.append(("expired", [header_word(entry.evid, entry.bcid, flags | FL_EXPIRED, 1, config.links, config.top_k)]))
-        if full_possible:
-            processing = entry.processing
+        for processing in [entry.processing] + entry.rewrites if full_possible else []:
             count = self.full_words(entry)
             words = [header_word(entry.evid, entry.bcid, flags | int(entry.towers) * FL_TOWERS, count, config.links, config.top_k)]
             words += list(processing.record.words)
@@ -1078,6 +1082,9 @@ class JtpModel:
                 entry.outcome = name
                 if name == "expired":
                     self.counters["expired"].add(entry.expired_cycle, entry.seen)
+                for processing in entry.rewrites:
+                    if list(processing.record.words) == words[1 : 1 + RECORD_WORDS]:
+                        entry.processing = processing
                 self.counters["fragments"].add(cycle)
                 return True
         entry.outcome = "mismatch"

@@ -1,7 +1,7 @@
 import cocotb
 import pytest
 
-from jtp.model.jtp_model import LINK_CTRL, LINK_HEALTH, LINK_STATUS, REG_LIVE
+from jtp.model.jtp_model import LINK_CTRL, LINK_HEALTH, LINK_STATUS, REG_ALIGN, REG_LIVE
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, run_jtp
 
@@ -84,6 +84,39 @@ async def limit_below_score_in_quarantine(dut):
     bench.finish(minimum_fragments=3)
 
 
+@cocotb.test()
+async def raised_alignment_reprocesses(dut):
+    # The alignment latency goes from 4 to 12 while the block is disabled, and a link is disabled
+    # meanwhile. The next enable processes again the crossings processed just before the disable,
+    # without that link. An accept for one of them waits behind an accept of the current crossing,
+    # so the readout takes it after the second record was written, and ships the record held in
+    # the ring at that time.
+    bench = JtpBench(dut, Scenario(seed=311, delays=[1] * 16))
+    await bench.bring_up()
+    timing = bench.timing
+    await bench.run_until_crossing(timing.crossing + 12)
+    await bench.set_ctrl(False)
+    stopped = timing.crossing
+    await bench.write(bench.link_address(5, LINK_CTRL), 0x4 | bench.delays[5] << 8)
+    await bench.write(REG_ALIGN, 12)
+    await bench.set_ctrl(True)
+    started = timing.crossing
+    if started > stopped + 6:
+        bench.error(f"enable came {started - stopped} crossings after the disable, too late for the case")
+    timing.request(started + 1, started + 1, force=True)
+    timing.request(started + 2, stopped - 5, force=True)
+    await bench.run_until_crossing(started + 40)
+    await bench.drain()
+    bcids = [words[0] & 0xFFF for _, words in bench.rt.records]
+    repeated = sorted({bcid for index, bcid in enumerate(bcids) if bcid in bcids[:index]})
+    dut._log.info(f"real-time records sent twice, as the processing schedule gives them: BCIDs {repeated}")
+    bench.finish(minimum_fragments=2)
+
+
 @pytest.mark.parametrize("testcase", ["limit_below_score_meets_rejoin", "limit_below_score_in_quarantine"])
 def test_findings(testcase):
     run_jtp("test_jtp_findings", testcase, DEFAULT)
+
+
+def test_raised_alignment_reprocesses():
+    run_jtp("test_jtp_findings", "raised_alignment_reprocesses", DEFAULT)
