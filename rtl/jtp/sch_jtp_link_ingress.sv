@@ -42,7 +42,7 @@ module sch_jtp_link_ingress
 );
 
   localparam int unsigned RowW = $bits(row_t);
-  localparam int unsigned CountW = 16;
+  localparam int unsigned CountW = JTP_COUNT_W;
   localparam logic [CountW-1:0] CountMax = '1;
   localparam logic [JTP_PAIR_W-1:0] LinkPair = JTP_PAIR_W'(LINK / 2);
 
