@@ -306,8 +306,11 @@ module sch_jtp_top
       end
     end
 
-    assert property (@(posedge clk_i) disable iff (!rst_n)
-                     bank_use[b] != '0 |=> $stable(banks[b]) && $stable(tables[b]));
+    assert property (@(posedge clk_i) disable iff (!rst_n) bank_use[b] != '0 |=> $stable(
+        banks[b]
+    ) && $stable(
+        tables[b]
+    ));
   end
 
 endmodule
