@@ -127,3 +127,14 @@ Review of the specification
        crossing processed since the enable expire.
      - ``test_jtp_top_registers::test_registers[refusals]``,
        ``test_jtp_top_accepts::test_accepts[first_processed]``
+   * - 11
+     - The error limit is written below the score of an active link whose
+       clean run already reaches the rejoin count. The next clean strobe
+       raises the score cause, and the specification did not say whether the
+       rejoin test of that strobe sees the new quarantine. The link ingress
+       kept the link quarantined for one crossing, zeroing a healthy link,
+       while the model rejoined it at once.
+     - low
+     - The rejoin is judged after the score and the causes of the same
+       strobe, so the link rejoins at that strobe and the entry is counted.
+     - ``test_jtp_findings::test_findings[limit_below_score_meets_rejoin]``
