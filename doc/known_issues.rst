@@ -81,7 +81,23 @@ feature is missing, and no data corruption or hang is known.
      - The top-level tests never send three strobes in consecutive cycles, an
        accept before the first strobe after reset while enabled, or a new
        event ID on an ignored strobe. The timing unit's own test sends the
-       first two.
+       first two. The suite builds 16 links with K = 6 and 8, and 8 links
+       with K = 4. Builds of 10, 12 and 14 links and K = 5 and 7 are in no
+       test. ``test_jtp_top_random::random_traffic`` was run by hand once on
+       12 links with K = 5 and once on 10 links with K = 7, and both passed.
+   * - Jet trigger processor: a raised alignment latency repeats crossings
+     - ``ALIGN`` can be written only while the block is disabled, but a
+       disable shorter than the increase of A lets the next enable process
+       again the crossings processed just before the disable. Each gets a
+       second record in the record ring and a second set of real-time words,
+       out of crossing order, and a fragment holds the record that the ring
+       has when the readout takes it
+       (``test_jtp_findings::test_raised_alignment_reprocesses``, 7 crossings
+       repeated after a change from 4 to 12). This follows the specification
+       as written, which does not meet the target of exactly one record a
+       crossing in crossing order. Starting no processing after an enable for
+       a crossing at or before the last one processed needs a change of the
+       specification and the timing unit.
    * - Jet trigger processor: jet position of a narrow deposit
      - A jet is placed where S3 is a local maximum, and equal S3 values are
        ordered by position alone, as the specification states. A single tower
