@@ -78,10 +78,10 @@ feature is missing, and no data corruption or hang is known.
        Counters, sticky bits and status fields are accepted within four
        cycles of their event.
    * - Jet trigger processor: cases the top-level tests do not drive
-     - The top-level tests never send three strobes in consecutive cycles, an
-       accept before the first strobe after reset while enabled, or a new
-       event ID on an ignored strobe. The timing unit's own test sends the
-       first two. The suite builds 16 links with K = 6 and 8, and 8 links
+     - The top-level tests never send an accept before the first strobe after
+       reset while enabled. The timing unit's own test sends it. Three strobes
+       in consecutive cycles and new event IDs on ignored strobes are sent by
+       ``test_jtp_findings::test_findings[ignored_strobes]``. The suite builds 16 links with K = 6 and 8, and 8 links
        with K = 4. Builds of 10, 12 and 14 links and K = 5 and 7 are in no
        test. ``test_jtp_top_random::random_traffic`` was run by hand once on
        12 links with K = 5 and once on 10 links with K = 7, and both passed.

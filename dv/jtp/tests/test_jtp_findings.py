@@ -113,7 +113,45 @@ async def raised_alignment_reprocesses(dut):
     bench.finish(minimum_fragments=2)
 
 
-@pytest.mark.parametrize("testcase", ["limit_below_score_meets_rejoin", "limit_below_score_in_quarantine"])
+@cocotb.test()
+async def ignored_strobes(dut):
+    # Strobes right after a taken strobe carry a new event ID, which the block must not take as
+    # announced, and pairs of them are followed by a third strobe, which is taken and cuts the
+    # crossing. Accepts come after the ignored strobe and with the third one.
+    bench = JtpBench(dut, Scenario(seed=313, ready_probability=0.8))
+    bench.check_sent = False
+    timing = bench.timing
+    step = timing.step
+    ignored = []
+
+    def step_with_new_evid(cycle, busy):
+        signals = list(step(cycle, busy))
+        if signals[0] and cycle != timing.strobe_cycle:
+            signals[2] ^= 0x5A5A5
+            ignored.append(cycle)
+        return tuple(signals)
+
+    timing.step = step_with_new_evid
+    await bench.bring_up()
+    crossing = bench.plan_from(8)
+    for index in range(8):
+        timing.double(crossing)
+        timing.request(crossing, crossing - 3 - index % 4, offset=2 + index % 6)
+        crossing += 3
+    for index in range(6):
+        timing.double(crossing)
+        timing.irregular(crossing, period=2)
+        timing.request(crossing + 1, crossing - 2 - index % 3, offset=index % 2)
+        crossing += 4
+    await bench.run_until_crossing(crossing + 30)
+    await bench.drain()
+    await bench.check_counters()
+    if len(ignored) != 14:
+        bench.error(f"{len(ignored)} ignored strobes sent, the test plans 14")
+    bench.finish(minimum_fragments=14)
+
+
+@pytest.mark.parametrize("testcase", ["limit_below_score_meets_rejoin", "limit_below_score_in_quarantine", "ignored_strobes"])
 def test_findings(testcase):
     run_jtp("test_jtp_findings", testcase, DEFAULT)
 
