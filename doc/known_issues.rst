@@ -53,19 +53,6 @@ feature is missing, and no data corruption or hang is known.
        packer, the registers, the coefficient store, the event builder and
        the multiply-accumulate and energy stages were not laid out. An earlier layout of the whole layout build stopped in clock
        tree synthesis.
-   * - Jet trigger processor: readout ring reads under irregular strobes
-       (``test_jtp_top_expiry::test_early_strobes_at_reach``, failing,
-       marked expected to fail)
-     - The expiry age of 504 crossings leaves eight crossings for the ring
-       reads of a fragment, which end within 64 cycles of its take (header,
-       record read, four record words and one tower row a link, each ring
-       read waiting at most two cycles). Strobes that come fewer than eight
-       cycles apart, which the timing unit counts as timing errors, close
-       eight crossings in fewer cycles, so an entry taken just before its
-       expiry could read a tower row that a newer crossing has overwritten.
-       The top-level assertion on readout ring reads fires in that case, as
-       it does in the test, where an accept for a crossing 503 old is taken
-       before the next strobe and strobes then come every two or three cycles.
    * - Jet trigger processor: readout timing judged within bounds
      - The specification leaves open when the readout takes an entry. The
        system model of ``dv/jtp`` assumes that the readout takes an entry

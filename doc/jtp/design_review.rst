@@ -38,7 +38,8 @@ Review of the plan
        their slot has been overwritten by a newer crossing.
      - high
      - Entries expire at the ring's reach less eight crossings (504), and an
-       assertion checks that a fragment's ring reads end within that margin.
+       assertion checks that every readout ring read is made before its
+       entry's crossing is 504 crossings old (see 11).
      - ``test_jtp_top_expiry::test_expiry_ages``,
        ``test_jtp_top_accepts::test_accepts[ring_reach]``
    * - 3
@@ -127,3 +128,15 @@ Review of the specification
        crossing processed since the enable expire.
      - ``test_jtp_top_registers::test_registers[refusals]``,
        ``test_jtp_top_accepts::test_accepts[first_processed]``
+   * - 11
+     - An entry 503 crossings old is taken with tower readout, and the
+       strobes then come two cycles apart, each counted as a timing error.
+       They close the last eight crossings of the ring's reach in 16 cycles,
+       while the reads of the fragment take up to 64, and links read late
+       return rows of the crossing 512 later.
+     - high
+     - An entry that expires while ring reads of its fragment remain stops
+       them. The words already written to the output FIFO are discarded by
+       rewinding its write pointer, and the entry gives the expired fragment.
+     - ``test_jtp_top_expiry::test_early_strobes_at_reach``,
+       ``test_jtp_readout_unit`` (``expiry_during_reads``)

@@ -384,8 +384,9 @@ An entry is expired, and stays so, when any of these holds:
 * at a strobe, K − a is 504 or more for the crossing K that the strobe opens,
 * a write clears the global enable while the processing of a has not started.
 
-Expiry at 504 crossings leaves eight crossings of the ring's reach for the
-reads of a fragment, so a ring read never returns a newer crossing's row.
+Expiry at 504 crossings leaves eight crossings of the ring's reach. Strobes
+closer than eight cycles can close them in 16 cycles, so the readout stops the
+ring reads of an entry that expires, as described under Readout.
 
 Readout
 -------
@@ -394,10 +395,18 @@ The readout takes the queue's entries in order, one fragment an entry. It
 takes the oldest entry once the output FIFO has room for its whole fragment
 and the entry is either expired or its crossing's record has been written. An
 entry that is expired when it is taken gives a fragment of one header word
-with the expired flag. Any other entry is read out whole, even when it expires
-while its reads are under way. Whether an entry that reaches the age of
-expiry while it waits for FIFO room is read out or expired therefore depends
-on the output's backpressure.
+with the expired flag.
+
+The ring reads of a fragment start in the cycle after its take and are made one
+a cycle at most, the record first and then, with tower words, the row of each
+link in link order. An entry that expires after its take, by a strobe in cycle
+s, is read out whole only when all ring reads of its fragment were made by
+cycle s + 1. Otherwise the words already built are discarded, none of them
+leaves the block, and the entry gives the expired fragment exactly as if it had
+been expired at its take. Whether an entry near the age of expiry is read out
+whole or expired therefore depends on the output's backpressure and on the
+strobe spacing, but a fragment never holds a row or record of a crossing other
+than its own.
 
 The fragment of an entry that is not expired is the header, the four record
 words as held in the record ring, and, when the entry's tower-readout bit is
@@ -522,7 +531,8 @@ Offset   Name                Counts
 0x10C    CLUSTER_OVERFLOWS   valid crossings with the cluster overflow bit
 0x110    ACCEPTS             accepts queued
 0x114    ACCEPTS_LOST        accepts dropped on a full queue
-0x118    EXPIRED             fragments sent with the expired flag, counted when taken
+0x118    EXPIRED             fragments sent with the expired flag, counted when taken,
+                             or when the reads of an entry that expires are stopped
 0x11C    FRAGMENTS           fragments whose last word was transferred
 0x120    BUSY_XINGS          strobes taken while ``busy_o`` was high
 0x124    TIMING_ERRORS       irregular and ignored strobes
@@ -623,6 +633,8 @@ processed
 Accept past the ring's reach less  timing            expired, header-only fragment
 eight crossings, or before the
 first processed crossing
+Expiry while ring reads of the     readout           reads stopped, header-only fragment with the
+entry's fragment remain                              expired flag
 Accept on a full queue             timing            dropped, counter, sticky bit, flag on the next
                                                      queued accept
 Event ID jump                      timing            header flag, counter, sticky bit

@@ -428,7 +428,10 @@ module sch_jtp_link_ingress
   // a readout grant only in a cycle without a processing read or a row write
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ring_grant_o |-> ring_req_i.valid && !proc_read && !write_now && !pending);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_refused |=> $stable(ring_req_i));
+  // a refused read is held with its slot, or withdrawn when its entry expires
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_refused |=> $stable(
+      ring_req_i
+  ) || !ring_req_i.valid);
 
   // the bypass holds its row for the cycle after the read, and a close never names the slot read
   assert property (@(posedge clk_i) disable iff (!rst_ni) proc_hit |-> !close);

@@ -14,6 +14,10 @@ module sch_jtp_readout
     input logic clk_i,
     input logic rst_ni,
 
+    // crossing timebase
+    input logic strobe_i,
+    input logic [JTP_XING_W-1:0] crossing_i,
+
     // accept queue head
     input logic head_valid_i,
     input accept_t head_i,
@@ -49,11 +53,8 @@ module sch_jtp_readout
   localparam int unsigned WordIndexW = $clog2(JTP_RECORD_WORDS);
   localparam logic [WordIndexW-1:0] LastRecordWord = WordIndexW'(JTP_RECORD_WORDS - 1);
 
-  // Ring reads of a fragment must end within eight crossings of its take, because an entry taken
-  // just before expiry has that much of the ring's reach left.
-  localparam int unsigned CrossingCycles = 8;
-  localparam int unsigned ReadBound = (JTP_RING_DEPTH - JTP_EXPIRE_AGE) * CrossingCycles;
-  localparam int unsigned ReadAgeW = $clog2(ReadBound + 1);
+  localparam logic [JTP_XING_W-1:0] ExpireAge = JTP_XING_W'(JTP_EXPIRE_AGE);
+  localparam logic [JTP_XING_W-1:0] ExpireAgeBefore = JTP_XING_W'(JTP_EXPIRE_AGE - 1);
 
   if (Depth != (1 << AddrW) || Depth < 2 * TowerWords) begin : g_depth_check
     $error("output FIFO depth must be a power of two holding two whole fragments");
@@ -99,12 +100,47 @@ module sch_jtp_readout
   // fragment builder
   accept_t frag;
   logic [JTP_WORDS_W-1:0] frag_words;
+  logic [AddrW:0] frag_start;
   logic [WordIndexW-1:0] word_index;
   logic [LinkW-1:0] link;
   logic link_granted;
   logic record_wanted;
 
-  assign link_granted  = ring_grant_i[link];
+  // expiry of the entry under way
+  logic [JTP_XING_W-1:0] head_age;
+  logic [JTP_XING_W-1:0] frag_age;
+  logic head_aged_q;
+  logic frag_aged_q;
+  logic take_q;
+  logic aged;
+  logic reading;
+  logic abort;
+
+  // The age is registered for the crossing open in the next cycle, so a strobe's expiry is seen
+  // in the cycle its crossing takes effect, and the head's age covers the cycle after the take.
+  assign head_age = crossing_i - head_i.crossing;
+  assign frag_age = crossing_i - frag.crossing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_aged_q <= 1'b0;
+      frag_aged_q <= 1'b0;
+      take_q <= 1'b0;
+    end else begin
+      head_aged_q <= head_age >= ExpireAge || (strobe_i && head_age >= ExpireAgeBefore);
+      frag_aged_q <= frag_age >= ExpireAge || (strobe_i && frag_age >= ExpireAgeBefore);
+      take_q <= take;
+    end
+  end
+
+  // An entry that expires while ring reads of its fragment remain gives up the reads, because
+  // strobes closer than eight cycles can bring a newer crossing into its slots before they end.
+  assign aged = take_q ? head_aged_q : frag_aged_q;
+  assign reading = (state == BuildHeader && !frag.expired) || (state == BuildRecord) ||
+      (state == BuildWords && frag.towers) || (state == BuildTowers);
+  assign abort = aged && reading;
+
+  assign link_granted = ring_grant_i[link];
   assign record_wanted = (state == BuildRecord) || (state == BuildHeader && !frag.expired);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -112,8 +148,14 @@ module sch_jtp_readout
       state <= BuildIdle;
       frag <= '0;
       frag_words <= '0;
+      frag_start <= '0;
       word_index <= '0;
       link <= '0;
+    end else if (abort) begin
+      frag.expired <= 1'b1;
+      frag.towers <= 1'b0;
+      frag_words <= JTP_WORDS_W'(1);
+      state <= BuildHeader;
     end else begin
       unique case (state)
         BuildIdle: begin
@@ -121,6 +163,7 @@ module sch_jtp_readout
             frag <= head_i;
             frag.towers <= head_i.towers && !head_i.expired;
             frag_words <= head_words;
+            frag_start <= alloc_ptr;
             state <= BuildHeader;
           end
         end
@@ -152,12 +195,12 @@ module sch_jtp_readout
     end
   end
 
-  // ring requests, held until granted
-  assign record_req_o = '{valid: record_wanted, slot: frag.crossing[JTP_RING_AW-1:0]};
+  // ring requests, held until granted or given up
+  assign record_req_o = '{valid: record_wanted && !aged, slot: frag.crossing[JTP_RING_AW-1:0]};
 
   for (genvar l = 0; l < Links; l++) begin : g_ring_req
     assign ring_req_o[l] = '{
-            valid: (state == BuildTowers) && (link == LinkW'(l)),
+            valid: (state == BuildTowers) && (link == LinkW'(l)) && !aged,
             slot: frag.crossing[JTP_RING_AW-1:0]
         };
   end
@@ -249,6 +292,9 @@ module sch_jtp_readout
       load_last = (arrive_link == LastLink);
       load_data = tower_word;
     end
+    if (abort) begin
+      load = 1'b0;
+    end
   end
 
   // write stage
@@ -272,7 +318,8 @@ module sch_jtp_readout
     end
   end
 
-  // output fifo, read only once a whole fragment is written
+  // Output fifo, read only once a whole fragment is written. A fragment that gives up its reads
+  // is rewound to its first word, which then takes the expired header.
   logic issue;
   logic read_valid;
   logic [JTP_AXI_W-1:0] read_data;
@@ -295,8 +342,12 @@ module sch_jtp_readout
     end else begin
       if (take) begin
         alloc_ptr <= alloc_ptr + (AddrW + 1)'(head_words);
+      end else if (abort) begin
+        alloc_ptr <= frag_start + 1'b1;
       end
-      if (wr_valid) begin
+      if (abort) begin
+        wr_ptr <= frag_start;
+      end else if (wr_valid) begin
         wr_ptr <= wr_ptr + 1'b1;
       end
       if (wr_valid && wr_last) begin
@@ -365,7 +416,7 @@ module sch_jtp_readout
   always_comb begin
     events_o = '0;
     events_o.fragment = m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o;
-    events_o.expired = take && head_i.expired;
+    events_o.expired = (take && head_i.expired) || abort;
   end
 
   // assertions
@@ -376,7 +427,8 @@ module sch_jtp_readout
   logic [JTP_WORDS_W-1:0] out_beat;
   logic [JTP_WORDS_W-1:0] out_length;
   logic [JTP_WORDS_W-1:0] expected_length;
-  logic [ReadAgeW-1:0] read_age;
+  logic [Links-1:0] ring_read;
+  logic any_read;
 
   assign handshake = m_axis_tvalid_o && m_axis_tready_i;
   assign out_hold = m_axis_tvalid_o && !m_axis_tready_i;
@@ -389,6 +441,9 @@ module sch_jtp_readout
     end
   end
 
+  assign ring_read = ring_grant_i & ring_valid;
+  assign any_read  = ring_read != '0 || record_grant_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_beat   <= '0;
@@ -396,17 +451,6 @@ module sch_jtp_readout
     end else if (handshake) begin
       out_beat   <= m_axis_tlast_o ? '0 : out_beat + 1'b1;
       out_length <= expected_length;
-    end
-  end
-
-  // cycles since the take, saturating
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_age <= '0;
-    end else if (take) begin
-      read_age <= '0;
-    end else if (32'(read_age) < ReadBound) begin
-      read_age <= read_age + 1'b1;
     end
   end
 
@@ -481,20 +525,30 @@ module sch_jtp_readout
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ring_grant_i & ~ring_valid) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_grant_i |-> record_req_o.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      record_req_o.valid && !record_grant_i |=> record_req_o.valid && $stable(
+      record_req_o.valid && !record_grant_i |=> abort || (record_req_o.valid && $stable(
       record_req_o.slot
-  ));
+  )));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state == BuildTowers) && !link_granted |=> (state == BuildTowers) && $stable(
+      (state == BuildTowers) && !link_granted && !abort |=> (state == BuildTowers) && $stable(
       link
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state == BuildTowers) |-> $stable(
       frag.crossing
   ));
 
-  // ring reads end within the expiry margin
+  // every ring read is made before its entry's expiry, and an entry taken whole was not expired
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ring_grant_i & ring_valid) != '0 |-> 32'(read_age) < ReadBound);
+      any_read |-> 32'(frag_age) < JTP_EXPIRE_AGE && !frag.expired);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && !head_i.expired |-> 32'(head_age) < JTP_EXPIRE_AGE);
+
+  // a fragment that gives up its reads has none of its words committed, and leaves one word
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort |-> !(wr_valid && wr_last) || wr_ptr + 1'b1 == frag_start);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort |-> 32'(commit_ptr - rd_ptr) <= 32'(frag_start - rd_ptr));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort |=> state == BuildHeader && frag.expired && alloc_ptr == frag_start + 1'b1);
 
   // only entries that are expired or have their record may be taken
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> head_ready);

@@ -231,6 +231,8 @@ module sch_jtp_top
   ) u_readout (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .strobe_i       (strobe),
+      .crossing_i     (crossing),
       .head_valid_i   (head_valid),
       .head_i         (head),
       .head_pop_o     (head_pop),
@@ -267,10 +269,12 @@ module sch_jtp_top
   ));
 
   // A readout ring read must find the accepted crossing's row, so the crossing open at the grant
-  // is less than the ring's depth past it. The readout takes one entry at a time.
+  // is less than the ring's depth past it. The readout takes one entry at a time, and makes no
+  // read once the entry has expired.
   logic [JTP_XING_W-1:0] read_crossing;
   logic [JTP_XING_W-1:0] read_age;
   logic [Links-1:0] ring_read;
+  logic record_read;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,7 +290,11 @@ module sch_jtp_top
     assign ring_read[l] = ring_req[l].valid && ring_grant[l];
   end
 
+  assign record_read = record_req.valid && record_grant;
+
   assert property (@(posedge clk_i) disable iff (!rst_n)
                    ring_read != '0 |-> 32'(read_age) < JTP_RING_DEPTH);
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   ring_read != '0 || record_read |-> 32'(read_age) < JTP_EXPIRE_AGE);
 
 endmodule

@@ -14,6 +14,7 @@ LINKS = 16
 TOP_K = 6
 XING_MOD = 1 << 16
 RING_DEPTH = 512
+EXPIRE_AGE = 504
 MARKER = 0x5A
 
 ACCEPT_FIELDS = [
@@ -84,6 +85,15 @@ class Bench:
         self.expired_events = 0
         self.expire_head = False
         self.cycle = 0
+        # own timebase: the crossing K and strobe gaps; otherwise K follows the written crossing
+        self.timebase = False
+        self.crossing = 0
+        self.gaps = [8]
+        self.next_strobe = 0
+        self.building = None
+        self.reads_done = 0
+        self.reads_needed = 0
+        self.given_up = 0
 
     def record(self, crossing):
         slot = crossing % RING_DEPTH
@@ -108,6 +118,9 @@ class Bench:
         if entry["expired"]:
             self.expected.append([header_word(entry, 1)])
             return
+        self.building = entry
+        self.reads_done = 0
+        self.reads_needed = 1 + (LINKS if entry["towers"] else 0)
         words = 5 + (LINKS if entry["towers"] else 0)
         data = self.record(entry["crossing"])
         fragment = [header_word(entry, words)]
@@ -168,6 +181,19 @@ class Bench:
                     else:
                         denied_ring += 1
             dut.ring_grant_i.value = grants
+            if self.building is not None:
+                self.reads_done += int(record_grant) + int(grants != 0)
+
+            # the strobe of this cycle takes effect on the crossing in the next one
+            strobe = False
+            if self.timebase:
+                strobe = self.cycle >= self.next_strobe
+                if strobe:
+                    self.next_strobe = self.cycle + random.choice(self.gaps)
+                dut.crossing_i.value = self.crossing
+            else:
+                dut.crossing_i.value = ((self.written or 0) + 6) & 0xFFFF
+            dut.strobe_i.value = int(strobe)
 
             # queue head, its expiry may come while it waits
             if self.queue and self.expire_head and random.random() < 0.05:
@@ -204,6 +230,10 @@ class Bench:
                 self.expired_taken += head["expired"]
                 self.expect(head)
                 self.queue.popleft()
+            if strobe:
+                self.strobe()
+            if self.building is not None and self.reads_done >= self.reads_needed:
+                self.building = None
             held = None
             if valid and ready:
                 current.append(data)
@@ -212,6 +242,20 @@ class Bench:
                     current = []
             elif valid:
                 held = (data, last)
+
+    def strobe(self):
+        """The new crossing expires queued entries, and an entry under way whose ring reads
+        are not all made by this cycle gives the expired fragment."""
+        self.crossing = (self.crossing + 1) & 0xFFFF
+        for entry in self.queue:
+            if (self.crossing - entry["crossing"]) & 0xFFFF >= EXPIRE_AGE:
+                entry["expired"] = 1
+        entry = self.building
+        if (entry is not None and self.reads_done < self.reads_needed
+                and (self.crossing - entry["crossing"]) & 0xFFFF >= EXPIRE_AGE):
+            self.expected[-1] = [header_word(dict(entry, expired=1), 1)]
+            self.building = None
+            self.given_up += 1
 
     def records_by_slot(self, slot):
         return self.records.get(slot, 0)
@@ -236,6 +280,8 @@ async def start(dut):
     dut.ring_grant_i.value = 0
     dut.ring_row_i.value = 0
     dut.m_axis_tready_i.value = 0
+    dut.strobe_i.value = 0
+    dut.crossing_i.value = 0
     cocotb.start_soon(Clock(dut.clk_i, 4, unit="ns").start(start_high=False))
     for _ in range(3):
         await FallingEdge(dut.clk_i)
@@ -285,6 +331,38 @@ async def fragments_random(dut):
     assert bench.fragments == added
     assert bench.fragment_events == bench.fragments
     assert bench.expired_events == bench.expired_taken > 0
+
+
+@cocotb.test()
+async def expiry_during_reads(dut):
+    # entries 495 to 503 crossings old, with strobes two to eight cycles apart: an entry that
+    # expires while ring reads of its fragment remain gives the expired fragment, one whose
+    # reads were all made by the cycle of the expiring strobe is whole
+    await start(dut)
+    bench = Bench(dut, grant_rate=0.5, ready_rate=0.6)
+    bench.expire_head = False
+    bench.timebase = True
+    bench.crossing = 0x2000
+    bench.written = bench.crossing - 4
+    bench.gaps = [2, 2, 3, 4, 5, 8, 8, 8, 8, 11]
+    for slot in range(RING_DEPTH):
+        bench.record(slot)
+    added = 0
+    runner = cocotb.start_soon(bench.run(12000))
+    while not runner.done():
+        await RisingEdge(dut.clk_i)
+        bench.written = (bench.crossing - 4) & 0xFFFF
+        if added < 300 and len(bench.queue) < 3 and random.random() < 0.1:
+            age = random.randint(EXPIRE_AGE - 9, EXPIRE_AGE - 1)
+            bench.queue.append(entry(bench.crossing - age, random.random() < 0.6))
+            added += 1
+    assert added == 300
+    assert not bench.queue and not bench.expected, "entries left behind"
+    assert bench.fragments == added
+    whole = added - bench.expired_taken - bench.given_up
+    dut._log.info(f"{whole} whole, {bench.given_up} given up, {bench.expired_taken} expired at the take")
+    assert whole > 0 and bench.given_up > 0 and bench.expired_taken > 0
+    assert bench.expired_events == bench.expired_taken + bench.given_up
 
 
 @cocotb.test()

@@ -1,5 +1,4 @@
 import cocotb
-import pytest
 
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, FULL, run_jtp
@@ -49,7 +48,9 @@ async def expiry_ages(dut):
 @cocotb.test()
 async def early_strobes_at_reach(dut):
     # an accept for a crossing 503 old, taken before the next strobe, after which strobes come
-    # every two cycles, so newer crossings reach its ring slots while its tower rows are read
+    # every two or three cycles, so newer crossings reach its ring slots while its tower rows
+    # would be read; the entry expires at that strobe with 17 ring reads still to make, so every
+    # fragment is the expired one
     bench = JtpBench(dut, Scenario(seed=43, honor_busy=False, towers=True))
     bench.check_sent = False
     await bench.bring_up()
@@ -62,6 +63,9 @@ async def early_strobes_at_reach(dut):
             timing.irregular(crossing, period=2 + round % 2)
         await bench.run_until_crossing(start + 40)
     await bench.drain()
+    outcomes = [entry.outcome for entry in bench.model.entries]
+    if outcomes != ["expired"] * 4:
+        bench.error(f"outcomes {outcomes}, expected four expired fragments")
     bench.finish(minimum_fragments=4)
 
 
@@ -69,6 +73,5 @@ def test_expiry_ages():
     run_jtp("test_jtp_top_expiry", "expiry_ages", DEFAULT)
 
 
-@pytest.mark.xfail(reason="known issue: strobes closer than eight cycles let a newer crossing overwrite a ring row that a fragment taken just before expiry still reads", strict=True)
 def test_early_strobes_at_reach():
     run_jtp("test_jtp_top_expiry", "early_strobes_at_reach", DEFAULT)
