@@ -63,7 +63,10 @@ feature is missing, and no data corruption or hang is known.
        ring's reach are judged only where these bounds decide them, and an
        accept that may have met a full queue is settled by the next header.
        Counters, sticky bits and status fields are accepted within four
-       cycles of their event.
+       cycles of their event. The bound of three cycles a word is derived for
+       strobes eight cycles apart. Strobes two cycles apart leave links 0 and
+       1 no free ring cycle, so a fragment's reads of them wait until the
+       strobes space out or the entry expires.
    * - Jet trigger processor: cases the top-level tests do not drive
      - The top-level tests never send three strobes in consecutive cycles, an
        accept before the first strobe after reset while enabled, or a new
