@@ -53,6 +53,17 @@ feature is missing, and no data corruption or hang is known.
        packer, the registers, the coefficient store, the event builder and
        the multiply-accumulate and energy stages were not laid out. An earlier layout of the whole layout build stopped in clock
        tree synthesis.
+   * - Jet trigger processor: arming the swap right after a swap
+       (``test_jtp_top_collisions::test_writes_near_swap[arm-1]``, failing,
+       marked expected to fail)
+     - A write of ``SWAP_CTRL`` with bit 0 set that completes in the cycle
+       after the strobe that made a swap is lost. The arm reads 0 afterwards
+       and the swap named by ``SWAP_BCID`` is not made again one orbit
+       later, although the specification clears the arm only at the swap,
+       in the strobe's own cycle. The same write one cycle earlier or later
+       is kept. The tests read the arm in ``SWAP_CTRL`` within four cycles
+       of a swap, as they read ``STATUS``, because it still reads 1 in the
+       cycle after the swap's strobe.
    * - Jet trigger processor: readout timing judged within bounds
      - The specification leaves open when the readout takes an entry. The
        system model of ``dv/jtp`` assumes that the readout takes an entry
@@ -67,11 +78,6 @@ feature is missing, and no data corruption or hang is known.
        strobes eight cycles apart. Strobes two cycles apart leave links 0 and
        1 no free ring cycle, so a fragment's reads of them wait until the
        strobes space out or the entry expires.
-   * - Jet trigger processor: cases the top-level tests do not drive
-     - The top-level tests never send three strobes in consecutive cycles, an
-       accept before the first strobe after reset while enabled, or a new
-       event ID on an ignored strobe. The timing unit's own test sends the
-       first two.
    * - Jet trigger processor: jet position of a narrow deposit
      - A jet is placed where S3 is a local maximum, and equal S3 values are
        ordered by position alone, as the specification states. A single tower
