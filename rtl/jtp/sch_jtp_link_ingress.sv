@@ -421,8 +421,10 @@ module sch_jtp_link_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) close |-> !pending || write_now);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending && proc_read |=> write_now);
 
-  // a refused readout read is held until granted
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_refused |=> $stable(ring_req_i));
+  // a refused readout read is held with its slot, or withdrawn when its entry expires
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_refused |=> $stable(
+      ring_req_i
+  ) || !ring_req_i.valid);
 
   // the bypass holds its row for the cycle after the read, and a close never names the slot read
   assert property (@(posedge clk_i) disable iff (!rst_ni) proc_hit |-> !close);

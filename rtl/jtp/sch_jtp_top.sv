@@ -231,6 +231,8 @@ module sch_jtp_top
   ) u_readout (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .strobe_i       (strobe),
+      .crossing_i     (crossing),
       .head_valid_i   (head_valid),
       .head_i         (head),
       .head_pop_o     (head_pop),
@@ -266,10 +268,12 @@ module sch_jtp_top
   ));
 
   // a readout ring read must find the accepted crossing's row, so the crossing open at the grant
-  // is less than the ring's depth past it. the readout takes one entry at a time
+  // is less than the ring's depth past it. the readout takes one entry at a time and makes no
+  // read once the entry has expired
   logic [JTP_XING_W-1:0] read_crossing;
   logic [JTP_XING_W-1:0] read_age;
   logic [Links-1:0] ring_read;
+  logic record_read;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,8 +289,12 @@ module sch_jtp_top
     assign ring_read[l] = ring_req[l].valid && ring_grant[l];
   end
 
+  assign record_read = record_req.valid && record_grant;
+
   assert property (@(posedge clk_i) disable iff (!rst_n)
                    ring_read != '0 |-> 32'(read_age) < JTP_RING_DEPTH);
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   ring_read != '0 || record_read |-> 32'(read_age) < JTP_EXPIRE_AGE);
 
   // no crossing sees a bank change, from its first column pair to the sorter's last threshold
   // test, which the bank drain after a swap must cover
