@@ -103,19 +103,6 @@ flags, two after an irregular strobe and one after a link joins.
        packer, the registers, the coefficient store, the event builder and
        the multiply-accumulate and energy stages were not laid out. An earlier layout of the whole layout build stopped in clock
        tree synthesis.
-   * - Jet trigger processor: readout ring reads under irregular strobes
-       (``test_jtp_top_expiry::test_early_strobes_at_reach``, failing,
-       marked expected to fail)
-     - The expiry age of 504 crossings leaves eight crossings for the ring
-       reads of a fragment, which end within 64 cycles of its take (header,
-       record read, four record words and one tower row a link, each ring
-       read waiting at most two cycles). Strobes that come fewer than eight
-       cycles apart, which the timing unit counts as timing errors, close
-       eight crossings in fewer cycles, so an entry taken just before its
-       expiry could read a tower row that a newer crossing has overwritten.
-       The top-level assertion on readout ring reads fires in that case, as
-       it does in the test, where an accept for a crossing 503 old is taken
-       before the next strobe and strobes then come every two or three cycles.
    * - Jet trigger processor: arming the swap right after a swap
        (``test_jtp_top_collisions::test_writes_near_swap[arm-1]``, failing,
        marked expected to fail)
@@ -137,7 +124,31 @@ flags, two after an irregular strobe and one after a link joins.
        ring's reach are judged only where these bounds decide them, and an
        accept that may have met a full queue is settled by the next header.
        Counters, sticky bits and status fields are accepted within four
-       cycles of their event.
+       cycles of their event. The bound of three cycles a word is derived for
+       strobes eight cycles apart. Strobes two cycles apart leave links 0 and
+       1 no free ring cycle, so a fragment's reads of them wait until the
+       strobes space out or the entry expires.
+   * - Jet trigger processor: cases the top-level tests do not drive
+     - The top-level tests never send an accept before the first strobe after
+       reset while enabled. The timing unit's own test sends it. Three strobes
+       in consecutive cycles and new event IDs on ignored strobes are sent by
+       ``test_jtp_findings::test_findings[ignored_strobes]``. The suite builds 16 links with K = 6 and 8, and 8 links
+       with K = 4. Builds of 10, 12 and 14 links and K = 5 and 7 are in no
+       test. ``test_jtp_top_random::random_traffic`` was run by hand once on
+       12 links with K = 5 and once on 10 links with K = 7, and both passed.
+   * - Jet trigger processor: a raised alignment latency repeats crossings
+     - ``ALIGN`` can be written only while the block is disabled, but a
+       disable shorter than the increase of A lets the next enable process
+       again the crossings processed just before the disable. Each gets a
+       second record in the record ring and a second set of real-time words,
+       out of crossing order, and a fragment holds the record that the ring
+       has when the readout takes it
+       (``test_jtp_findings::test_raised_alignment_reprocesses``, 7 crossings
+       repeated after a change from 4 to 12). This follows the specification
+       as written, which does not meet the target of exactly one record a
+       crossing in crossing order. Starting no processing after an enable for
+       a crossing at or before the last one processed needs a change of the
+       specification and the timing unit.
    * - Jet trigger processor: jet position of a narrow deposit
      - A jet is placed where S3 is a local maximum, and equal S3 values are
        ordered by position alone, as the specification states. A single tower

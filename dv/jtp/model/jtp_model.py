@@ -325,6 +325,9 @@ class Entry:
     lost_maybe: bool = False
     previous: object = None
     words_before: int = 0
+    # records of the same crossing written again (after a raised alignment latency) before the
+    # entry was seen; the readout ships the record that the ring holds when it takes the entry
+    rewrites: list = field(default_factory=list)
     expiry_event: int | None = None
 
     def describe(self) -> str:
@@ -763,7 +766,7 @@ class JtpModel:
             link.score = min(link.score + link.weight, link.limit)
             link.clean_run = 0
         else:
-            link.score = max(link.score - 1, 0)
+            link.score = min(max(link.score - 1, 0), link.limit)
             link.clean_run = min(link.clean_run + 1, 0xFFFF)
         link.missing_run = link.missing_run + 1 if row.missing else 0
         entering = False
@@ -854,6 +857,8 @@ class JtpModel:
             if entry.crossing == processing.crossing and entry.record_cycle is None and entry.expired_cycle is None:
                 entry.record_cycle = cycle
                 entry.processing = processing
+            elif entry.crossing == processing.crossing and entry.seen is None and entry.processing is not None:
+                entry.rewrites.append(processing)
 
     # accepts
     def on_accept(self, cycle: int, accept_bcid: int, accept_evid: int):
@@ -1084,8 +1089,7 @@ class JtpModel:
                     expired_possible = False
         if expired_possible:
             outcomes.append(("expired", [header_word(entry.evid, entry.bcid, flags | FL_EXPIRED, 1, config.links, config.top_k)]))
-        if full_possible:
-            processing = entry.processing
+        for processing in [entry.processing] + entry.rewrites if full_possible else []:
             count = self.full_words(entry)
             words = [header_word(entry.evid, entry.bcid, flags | int(entry.towers) * FL_TOWERS, count, config.links, config.top_k)]
             words += list(processing.record.words)
@@ -1111,6 +1115,9 @@ class JtpModel:
             if expected == words:
                 entry.outcome = name
                 self.settle_expiry(entry, name == "expired")
+                for processing in entry.rewrites:
+                    if list(processing.record.words) == words[1 : 1 + RECORD_WORDS]:
+                        entry.processing = processing
                 self.counters["fragments"].add(cycle)
                 return True
         entry.outcome = "mismatch"
