@@ -128,14 +128,6 @@ flags, two after an irregular strobe and one after a link joins.
        strobes eight cycles apart. Strobes two cycles apart leave links 0 and
        1 no free ring cycle, so a fragment's reads of them wait until the
        strobes space out or the entry expires.
-   * - Jet trigger processor: cases the top-level tests do not drive
-     - The top-level tests never send an accept before the first strobe after
-       reset while enabled. The timing unit's own test sends it. Three strobes
-       in consecutive cycles and new event IDs on ignored strobes are sent by
-       ``test_jtp_findings::test_findings[ignored_strobes]``. The suite builds 16 links with K = 6 and 8, and 8 links
-       with K = 4. Builds of 10, 12 and 14 links and K = 5 and 7 are in no
-       test. ``test_jtp_top_random::random_traffic`` was run by hand once on
-       12 links with K = 5 and once on 10 links with K = 7, and both passed.
    * - Jet trigger processor: a raised alignment latency repeats crossings
      - ``ALIGN`` can be written only while the block is disabled, but a
        disable shorter than the increase of A lets the next enable process
