@@ -46,6 +46,40 @@ async def strobe_chaos(dut):
     bench.finish(minimum_fragments=60, minimum_records=1000)
 
 
+@cocotb.test()
+async def reach_chaos(dut):
+    # accepts for crossings 494 to 506 old with tower readout, a slow output and strobes that
+    # come early, twice in a row or in runs two cycles apart, so that entries expire before, while
+    # and after the readout takes them
+    seed = cocotb.RANDOM_SEED
+    bench = JtpBench(dut, Scenario(seed=seed, ready_probability=0.5, honor_busy=False, towers=True))
+    bench.check_sent = False
+    await bench.bring_up()
+    rng = bench.rng
+    timing = bench.timing
+    await bench.run_until_crossing(timing.crossing + 520)
+    first = bench.plan_from(4)
+    last = first + 500
+    timing.plan_poisson(6.0, first, last, latency=494, spread=12)
+    for crossing in range(first, last):
+        roll = rng.random()
+        if roll < 0.05:
+            timing.irregular(crossing, period=rng.choice([2, 3, 5, 7]))
+        elif roll < 0.07:
+            timing.double(crossing)
+        elif roll < 0.08:
+            for index in range(rng.randrange(2, 8)):
+                timing.irregular(crossing + index, period=2)
+    await bench.run_until_crossing(last + 30)
+    timing.requests = {}
+    await bench.drain()
+    await bench.check_counters()
+    outcomes = [entry.outcome for entry in bench.model.entries]
+    if "expired" not in outcomes or "full" not in outcomes:
+        bench.error(f"outcomes {outcomes} near the reach lack a whole or an expired fragment")
+    bench.finish(minimum_fragments=40)
+
+
 @pytest.mark.parametrize("seed", SEEDS)
 def test_chaos(seed):
     run_jtp("test_jtp_top_chaos", "strobe_chaos", DEFAULT, seed=seed)
@@ -53,3 +87,8 @@ def test_chaos(seed):
 
 def test_chaos_8_links():
     run_jtp("test_jtp_top_chaos", "strobe_chaos", LINKS_8, seed=SEEDS[0])
+
+
+@pytest.mark.parametrize("seed", SEEDS)
+def test_reach_chaos(seed):
+    run_jtp("test_jtp_top_chaos", "reach_chaos", DEFAULT, seed=seed)
