@@ -210,6 +210,7 @@ class JtpBench:
                 self.release_cycle = None
                 sink.reset()
                 self.header_entries = []
+                self.pending_busy_strobe = None
                 self.rt.current = None
                 model.reset(cycle)
                 timing.double_cycle = None

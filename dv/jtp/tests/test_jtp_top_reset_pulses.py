@@ -1,7 +1,7 @@
 import cocotb
 import pytest
 
-from jtp.model.jtp_model import CTRL_ENABLE, CTRL_TOWERS, REG_CTRL, REG_STATUS
+from jtp.model.jtp_model import CTRL_ENABLE, CTRL_TOWERS, REG_ACCEPTS_LOST, REG_CTRL, REG_STATUS
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, run_jtp
 from tb.apb_driver import ApbTransfer
@@ -54,6 +54,42 @@ async def short_resets_in_traffic(dut):
     bench.finish(minimum_fragments=20)
 
 
-@pytest.mark.parametrize("testcase", ["short_resets_in_traffic"])
+@cocotb.test()
+async def reset_after_drops(dut):
+    # accepts dropped on a full queue, then a reset before any accept is queued again; the first
+    # accept after the reset must not carry the accepts-lost flag, nor a jump against an event ID
+    # announced before the reset
+    bench = JtpBench(dut, Scenario(seed=273, honor_busy=False, towers=False))
+    await bench.bring_up()
+    timing = bench.timing
+    model = bench.model
+    for round in range(2):
+        start = bench.plan_from(2)
+        bench.sink.hold(bench.cycle, 1 << 40)
+        # twelve fragments of five words fill the FIFO and sixteen the queue
+        for index in range(36):
+            timing.request(start + index, start + index - 2, offset=index % 8)
+        await bench.run_until_crossing(start + 38)
+        # the block's own count, read only to see that the stimulus reached a full queue
+        if not await bench.read(REG_ACCEPTS_LOST):
+            bench.error("no accept was dropped before the reset")
+        timing.requests = {}
+        timing.stop()
+        bench.sink.holds = []
+        bench.assert_reset(2)
+        await bench.wait_cycles(3)
+        await bench.wait_until(lambda: not bench.in_reset, 64, "the end of reset")
+        await bench.configure(load_banks=False)
+        timing.start(bench.cycle + 3)
+        start = timing.crossing + 8
+        timing.request(start, start - 1)
+        timing.request(start + 1, start - 1, evid=timing.next_evid + 7)
+        await bench.run_until_crossing(start + 10)
+        await bench.drain()
+    await bench.check_counters()
+    bench.finish(minimum_fragments=4)
+
+
+@pytest.mark.parametrize("testcase", ["short_resets_in_traffic", "reset_after_drops"])
 def test_reset_pulses(testcase):
     run_jtp("test_jtp_top_reset_pulses", testcase, DEFAULT)
