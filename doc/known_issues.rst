@@ -22,6 +22,21 @@ feature is missing, and no data corruption or hang is known.
        weights, but the feeders take 5 of every 6 link events that they could
        (83.4% against the test's 98%). Moving a link to the other pipeline
        while its results drain would put it in two pipelines at once.
+   * - Minimum amplitude written under traffic
+       (``test_top_amp_min::test_amp_min_meets_waiting_events``, failing,
+       marked expected to fail)
+     - A write of ``AMP_MIN`` reaches events that were accepted before it.
+       Accepts from the cycle after a write completes must see the new
+       value, and those before it the old one, but the filter pipeline
+       compares u with the minimum as it stands when the channel is
+       reconstructed. Events that wait in the derandomizers when the
+       minimum changes, and a link event whose channels straddle the write,
+       get the phase-invalid flag, phase and correction of the new minimum.
+       In the test 2,526 records of events accepted before a write differ
+       from the model, each in the phase-invalid flag. Setting the minimum
+       only while the block is disabled and drained avoids it. A fix
+       carries the minimum with each accept, or the specification states
+       that the minimum applies at reconstruction.
    * - Short rate run in ``make test`` (``test_top_targets::test_rate``,
        reported as expected to fail when the latency is above the target)
      - The short run measures 661 cycles at the 99.9th percentile over 1,009
