@@ -1,9 +1,11 @@
 import cocotb
 
 from model.rod_model import (
+    EV_ACCEPTS_LOST,
     EV_EVID_JUMP,
     EV_RAW_DROPPED,
     EVID_MOD,
+    REG_ACCEPTS_LOST,
     REG_LINK_RAW,
     REG_SWAP_CTRL,
     REG_SWAP_EVID,
@@ -12,6 +14,7 @@ from model.rod_model import (
 )
 from tb.bench import Bench, Scenario
 from tb.runner import TB_TOP, run
+from test_top_counters import quiet
 
 DEFAULT = BuildConfig()
 
@@ -179,6 +182,71 @@ async def swap_in_accept_bursts(dut):
         bench.error(f"{len(flagged)} event IDs carry the jump flag, {jumps} accepts jumped, the test plans 2")
     bench.expect_all_live()
     bench.finish(minimum_fragments=DEFAULT.links * 30)
+
+
+@cocotb.test()
+async def swap_named_at_a_dropped_accept(dut):
+    """The accept that carries the named event ID finds the queue full, and the next queued one jumps back before it."""
+    delays = [1] * DEFAULT.links
+    delays[3] = 15
+    scenario = Scenario(seed=313, crossings=1600, window=(7, 9), offset=(-3, -4), delays=delays)
+    bench = Bench(dut, scenario)
+    collector = Collector(bench)
+    await bench.bring_up()
+    model = bench.model
+    timing = bench.timing
+
+    # sixteen accepts that name their own crossing fill the queue, because link 3 writes their
+    # last rows 19 crossings later. the next two, the first with the named event ID, are dropped.
+    crossing = bench.plan_from()
+    named = (timing.next_evid + 16) % EVID_MOD
+    for index in range(18):
+        timing.request(crossing + index, target=crossing + index, evid=(named - 16 + index) % EVID_MOD, force=True)
+    back = crossing + 400
+    timing.request(back, evid=(named - 40) % EVID_MOD, force=True)
+    timing.request(back + 20, evid=(named + 10) % EVID_MOD, force=True)
+    bench.plan_pulses()
+    await bench.run_until_crossing(crossing - 20)
+    await bench.write(REG_SWAP_EVID, named)
+    await bench.write(REG_SWAP_CTRL, 1)
+    await bench.run_until_crossing(crossing + 30)
+    await quiet(bench)
+    if timing.crossing >= back - 4:
+        bench.error(f"the queue drained only by crossing {timing.crossing}, too late for the accept in {back}")
+    armed = await bench.read(REG_SWAP_CTRL)
+    if not armed & 1:
+        bench.error("the swap took effect at an accept that the full queue dropped")
+    await bench.run_until_crossing(back + 30)
+    await quiet(bench)
+    lost = await bench.read(REG_ACCEPTS_LOST)
+    await bench.check_registers()
+
+    # the accept that jumps back keeps bank 0 and carries the accepts-lost flag, the next takes bank 1
+    expected = {(named - 40) % EVID_MOD: (0, True), (named + 10) % EVID_MOD: (1, False)}
+    expected.update({(named - 16 + index) % EVID_MOD: (0, False) for index in range(16)})
+    seen = {}
+    for _, header in collector.headers:
+        seen.setdefault(header.evid, set()).add((header.bank, bool(header.flags & EV_ACCEPTS_LOST)))
+    for evid, outcome in expected.items():
+        if seen.get(evid) != {outcome}:
+            bench.error(f"evid 0x{evid:06x}: fragments with bank and accepts-lost flag {sorted(seen.get(evid, []))}, expected {outcome}")
+    for evid in (named, (named + 1) % EVID_MOD):
+        if evid in seen:
+            bench.error(f"evid 0x{evid:06x} was dropped on a full queue and still sent fragments")
+    if lost != 2:
+        bench.error(f"ACCEPTS_LOST is {lost}, two accepts found the queue full")
+    bench.finish(minimum_fragments=DEFAULT.links * 18)
+
+
+def test_swap_named_at_a_dropped_accept():
+    run(
+        "test_top_swap_burst",
+        "sch_tb_top",
+        parameters=DEFAULT.parameters(),
+        extra_sources=[TB_TOP],
+        seed=313,
+        testcase="swap_named_at_a_dropped_accept",
+    )
 
 
 def test_swap_in_accept_bursts():
