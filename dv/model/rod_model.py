@@ -489,6 +489,9 @@ class RodModel:
         else:
             link.score = max(link.score - 1, 0)
             link.clean_run = min(link.clean_run + 1, 0xFFFF)
+
+        # the clamp to the limit applies at every crossing, so a lowered limit takes the score down
+        link.score = min(link.score, link.error_limit)
         link.missing_run = link.missing_run + 1 if status & EV_MISSING else 0
 
         score_cause = link.error_limit != 0 and link.score >= link.error_limit
