@@ -37,6 +37,16 @@ feature is missing, and no data corruption or hang is known.
        only while the block is disabled and drained avoids it. A fix
        carries the minimum with each accept, or the specification states
        that the minimum applies at reconstruction.
+   * - Accept before the first strobe after reset
+     - The specification gives no crossing, BCID or announced event ID
+       before the first strobe, so it leaves open what an accept does when
+       the block is enabled before strobes start. A probe found that the
+       block queues such an accept, counts it in ``ACCEPTS``, and flags an
+       event ID jump in ``EVID_MISMATCH`` and ``STICKY``. Its window is
+       computed from crossing 0 and a BCID of 0, so every enabled link,
+       which is still joining, is normally left out of it. The reference
+       model ignores accepts before the first strobe, and no test sends
+       one. The specification needs a rule for this case.
    * - Short rate run in ``make test`` (``test_top_targets::test_rate``,
        reported as expected to fail when the latency is above the target)
      - The short run measures 661 cycles at the 99.9th percentile over 1,009
