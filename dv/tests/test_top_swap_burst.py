@@ -238,6 +238,63 @@ async def swap_named_at_a_dropped_accept(dut):
     bench.finish(minimum_fragments=DEFAULT.links * 18)
 
 
+@cocotb.test()
+async def swap_evid_rewritten_while_armed(dut):
+    """SWAP_EVID written again while the swap is armed: the swap follows the value in the register."""
+    scenario = Scenario(seed=317, crossings=1600, window=(7, 9), offset=(-3, -4))
+    bench = Bench(dut, scenario)
+    collector = Collector(bench)
+    await bench.bring_up()
+    model = bench.model
+    timing = bench.timing
+
+    # armed far ahead, then moved to the fourth accept of a run of eight
+    crossing = bench.plan_from()
+    start = timing.next_evid
+    for index in range(8):
+        timing.request(crossing + 4 * index, evid=(start + index) % EVID_MOD, force=True)
+    await bench.write(REG_SWAP_EVID, (start + 5000) % EVID_MOD)
+    await bench.write(REG_SWAP_CTRL, 1)
+    await bench.run_until_crossing(crossing - 30)
+    await bench.write(REG_SWAP_EVID, (start + 3) % EVID_MOD)
+
+    # armed again towards bank 0 far ahead, then moved behind the accepts already sent
+    later = crossing + 100
+    for index in range(4):
+        timing.request(later + 4 * index, evid=(start + 8 + index) % EVID_MOD, force=True)
+    bench.plan_pulses()
+    await bench.run_until_crossing(later - 40)
+    await bench.write(REG_SWAP_EVID, (start + 9000) % EVID_MOD)
+    await bench.write(REG_SWAP_CTRL, 1)
+    await bench.run_until_crossing(later - 20)
+    await bench.write(REG_SWAP_EVID, start % EVID_MOD)
+    await bench.run_until_crossing(later + 20)
+    await quiet(bench)
+    await bench.check_registers()
+
+    expected = {(start + index) % EVID_MOD: int(3 <= index < 8) for index in range(12)}
+    seen = {}
+    for _, header in collector.headers:
+        seen.setdefault(header.evid, set()).add(header.bank)
+    for evid, bank in expected.items():
+        if seen.get(evid) != {bank}:
+            bench.error(f"evid 0x{evid:06x}: banks {sorted(seen.get(evid, []))}, expected {bank}")
+    if model.active_bank != 0:
+        bench.error("the second swap did not take place")
+    bench.finish(minimum_fragments=DEFAULT.links * 12)
+
+
+def test_swap_evid_rewritten_while_armed():
+    run(
+        "test_top_swap_burst",
+        "sch_tb_top",
+        parameters=DEFAULT.parameters(),
+        extra_sources=[TB_TOP],
+        seed=317,
+        testcase="swap_evid_rewritten_while_armed",
+    )
+
+
 def test_swap_named_at_a_dropped_accept():
     run(
         "test_top_swap_burst",
