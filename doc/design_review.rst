@@ -28,7 +28,7 @@ First review
      - Separate record FIFO (header and records, reserved at grant) and raw
        FIFO (written only within credit and free space). The arbiter sends
        the header, the records, then the header's raw word count.
-     - ``test_top_directed::test_raw_under_backpressure``, ``test_output_unit`` (raw under backpressure)
+     - ``test_top_directed::test_raw_under_backpressure``, ``test_top_corner_build::test_full_raw_small_fifos``, ``test_output_unit`` (raw under backpressure)
    * - 2
      - A 16-bit clean-since crossing compared forever drops a rejoined link
        out of the live mask for half of every 65,536 crossings.
@@ -57,14 +57,14 @@ First review
      - medium
      - Record and raw FIFOs each take fewer than one write a cycle, and a
        packer finishes one link event while it starts the next.
-     - ``test_top_directed::test_full_raw_back_to_back``, ``test_output_unit`` (full raw)
+     - ``test_top_directed::test_full_raw_back_to_back``, ``test_top_corner_build::test_full_raw_small_fifos``, ``test_output_unit`` (full raw)
    * - 6
      - After reset the active bank has a zero count and would refuse every
        store, so it could never be loaded before triggers run.
      - high
      - While the global enable is clear and both counts are zero, both banks
        are idle.
-     - ``test_top_regs::test_register_map_default`` and ``_smallest``
+     - ``test_top_regs::test_register_map_default`` and ``_smallest``, ``test_top_disable_drain::test_disable_with_events_in_flight``
    * - 7
      - A change of W while an event is queued gives links different window
        lengths and meets weights solved for another W. A change of arrival
