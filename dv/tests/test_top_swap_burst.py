@@ -14,7 +14,7 @@ from model.rod_model import (
 )
 from tb.bench import Bench, Scenario
 from tb.runner import TB_TOP, run
-from test_top_counters import quiet
+from test_top_counters import Fragments, MeetModel, meet, quiet
 
 DEFAULT = BuildConfig()
 
@@ -282,6 +282,53 @@ async def swap_evid_rewritten_while_armed(dut):
     if model.active_bank != 0:
         bench.error("the second swap did not take place")
     bench.finish(minimum_fragments=DEFAULT.links * 12)
+
+
+@cocotb.test()
+async def swap_evid_write_meets_accept(dut):
+    """SWAP_EVID moved onto an accept's event ID while armed, with the accept from before the setup cycle to after completion."""
+    scenario = Scenario(seed=331, crossings=2400, latency=24, window=(7, 9), offset=(-3, -4))
+    bench = Bench(dut, scenario)
+    bench.model = MeetModel(bench.config)
+    fragments = Fragments(bench)
+    await bench.bring_up()
+    model = bench.model
+    timing = bench.timing
+    await bench.run_until_crossing(bench.plan_from())
+
+    results = []
+    for shift in (-12, -2, -1, 0, 1, 2, 3, 4, 12):
+        bank = model.active_bank
+        await bench.write(REG_SWAP_EVID, (timing.next_evid + 5000) % EVID_MOD)
+        await bench.write(REG_SWAP_CTRL, 1)
+
+        # the accept carries the event ID that the write names, so only a write before it swaps at it
+        meeting = await meet(bench, REG_SWAP_EVID, timing.next_evid, shift)
+        follow = timing.crossing + 6
+        timing.request(follow, force=True)
+        await bench.run_until_crossing(follow + 1)
+        follow_evid = timing.issued[-1][2]
+        follow_target = timing.issued[-1][1].target
+        await quiet(bench)
+
+        banks = {header.bank for header, _ in fragments.of_accept(bench, meeting.evid, meeting.target).values()}
+        following = {header.bank for header, _ in fragments.of_accept(bench, follow_evid, follow_target).values()}
+        if banks != {bank ^ meeting.after} or following != {bank ^ 1}:
+            bench.error(f"SWAP_EVID, {meeting.describe()}: banks {sorted(banks)} then {sorted(following)}, the bank before was {bank}")
+        results.append((meeting.accept - meeting.done, sorted(banks)))
+    dut._log.info(f"accept from the write's completion and the bank it took: {results}")
+    bench.finish(minimum_fragments=bench.config.links * 18)
+
+
+def test_swap_evid_write_meets_accept():
+    run(
+        "test_top_swap_burst",
+        "sch_tb_top",
+        parameters=DEFAULT.parameters(),
+        extra_sources=[TB_TOP],
+        seed=331,
+        testcase="swap_evid_write_meets_accept",
+    )
 
 
 def test_swap_evid_rewritten_while_armed():
