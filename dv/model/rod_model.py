@@ -506,8 +506,11 @@ class RodModel:
             link.quarantined = False
             link.cause_forced = link.cause_stuck = link.cause_score = False
             link.score = 0
-            link.joining = True
             link.clean_since = crossing - link.clean_run + 1
+
+            # K - S after this strobe is the clean run plus the delay, so a run of 1,024 or more
+            # leaves the joining bit clear, also past the range of a 16-bit difference
+            link.joining = link.clean_run + link.delay < JOIN_SPAN
         link.status.set(edge, link.status_value())
         link.clean.set(edge, self.clean_value(link))
         if link.active != was_active:
