@@ -19,7 +19,7 @@ def channel_bits(config: BuildConfig, window: int) -> int:
 
 @cocotb.test()
 async def burst_writes_without_refill(dut):
-    """With a credit rate of zero, burst writes alone set how many raw channels a link ships."""
+    """With a credit rate of zero, burst writes alone set how many raw channels a link ships, and a refilled bucket holds no more than its burst."""
     scenario = Scenario(seed=353, crossings=2200, window=(7, 7), random_channels=0, ready_probability=1.0)
     bench = Bench(dut, scenario)
     shipped = []
@@ -38,27 +38,31 @@ async def burst_writes_without_refill(dut):
     config = bench.config
     bits = channel_bits(config, 7)
 
-    # the credit, burst less the bits spent and not earned back, before each phase's events
+    # the credit, burst less the bits spent and not earned back, before each phase's events. the
+    # last two phases refill at 63.75 bits a crossing, less than a channel, over a long idle time,
+    # and the bucket stops at its burst.
     phases = [
-        (5 * bits, 5),
-        (8 * bits, 3),
-        (2 * bits, 0),
-        (0xFFFF, 2 * config.channels),
+        (0, 5 * bits, 5, EVENTS_PER_PHASE),
+        (0, 8 * bits, 3, EVENTS_PER_PHASE),
+        (0, 2 * bits, 0, EVENTS_PER_PHASE),
+        (0, 0xFFFF, 2 * config.channels, 2),
+        (255, 5 * bits, 5, 1),
+        (255, 5 * bits, 5, 1),
     ]
-    scenario.extra_writes.append((bench.link_address(RAW_LINK, REG_LINK_RAW), phases[0][0] << 16))
+    scenario.extra_writes.append((bench.link_address(RAW_LINK, REG_LINK_RAW), phases[0][1] << 16))
     await bench.bring_up()
     timing = bench.timing
 
     first = bench.plan_from()
-    for phase in range(len(phases)):
-        for index in range(EVENTS_PER_PHASE if phase < 3 else 2):
+    for phase, (_, _, _, events) in enumerate(phases):
+        for index in range(events):
             timing.request(first + SPACING * phase + 20 * index)
     bench.plan_pulses()
 
     counts = []
-    for phase, (burst, expected) in enumerate(phases):
+    for phase, (rate, burst, expected, _) in enumerate(phases):
         if phase:
-            await bench.write(bench.link_address(RAW_LINK, REG_LINK_RAW), burst << 16)
+            await bench.write(bench.link_address(RAW_LINK, REG_LINK_RAW), rate | (burst << 16))
             if timing.crossing > first + SPACING * phase - 10:
                 bench.error(f"the burst write of phase {phase} completed in crossing {timing.crossing}, after its events began")
         begin = len(shipped)
@@ -67,10 +71,10 @@ async def burst_writes_without_refill(dut):
         count = sum(channels for _, channels in shipped[begin:])
         counts.append(count)
         if count != expected:
-            bench.error(f"phase {phase}: burst {burst} bits with rate zero shipped {count} raw channels, the credit allows exactly {expected}")
-    dut._log.info(f"raw channels shipped by phase {counts}, expected {[expected for _, expected in phases]}")
+            bench.error(f"phase {phase}: burst {burst} bits at rate {rate} shipped {count} raw channels, the credit allows exactly {expected}")
+    dut._log.info(f"raw channels shipped by phase {counts}, expected {[phase[2] for phase in phases]}")
     await bench.check_registers()
-    bench.finish(minimum_fragments=config.links * 14)
+    bench.finish(minimum_fragments=config.links * 16)
 
 
 def test_burst_writes_without_refill():
