@@ -58,7 +58,9 @@ The ports, fragment format, arithmetic and registers are specified in
 The builds simulated by the test suite are the default (16 links, 12
 channels, maximum window 9, 10-bit samples, two pipelines) and 4/6/5/10/1,
 16/6/9/10/1, 12/8/6/12/1, 7/11/7/11/2, 6/12/9/12/1, 4/6/5/10/2 and
-16/12/9/12/2 (links, channels, maximum window, sample width, pipelines).
+16/12/9/12/2 (links, channels, maximum window, sample width, pipelines), all
+with 64-word output FIFOs, and 4/12/9/12/2 and 16/6/5/12/1 with 32-word record
+and raw FIFOs.
 
 ## Schelde-JTP
 
