@@ -3,7 +3,9 @@ Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found by a test or by reading the design, with its reason. No
-feature is missing, and no data corruption or hang is known.
+feature is missing and no hang is known. The first five rows are faults found
+by reading the RTL. Three of them send rows of other crossings with clean
+flags, two after an irregular strobe and one after a link joins.
 
 .. list-table::
    :header-rows: 1
@@ -11,6 +13,54 @@ feature is missing, and no data corruption or hang is known.
 
    * - Issue
      - Reason
+   * - AMP_MIN applied at the phase stage
+       (``test_top_findings::test_amp_min_after_accept``, failing, marked
+       expected to fail)
+     - An event accepted before an ``AMP_MIN`` write must be reconstructed
+       with the old minimum, but the filter pipelines compare u with the
+       register as each channel reaches the phase stage. Events in flight at
+       the write get phase-invalid records, the uncorrected energy and other
+       raw decisions, and one event can mix both minimums. The minimum has to
+       travel with the event or become a bank field.
+   * - Health limits written in a strobe cycle
+       (``test_top_findings::test_health_write_meets_strobe``, failing,
+       marked expected to fail)
+     - The link ingress registers its control once, and the row that a strobe
+       closes is scored one cycle after the strobe, so an error weight, error
+       limit or stuck limit written in the strobe's own cycle already applies
+       to that row. A weight raised from 16 to 64 in that cycle gives a score
+       of 64 where the specification gives 16, and a lowered limit
+       quarantines the link one crossing early.
+   * - Accept queued before an irregular strobe
+       (``test_top_findings::test_strobe_lost_while_window_open``, failing,
+       marked expected to fail)
+     - The strobe-error and window-lost marking is decided when an accept
+       enters the queue. An accept whose window is not yet written when a
+       strobe is lost or added reads rows from both numberings and is sent with
+       clean flags. The specification's rule can be read either way, and the
+       model takes the narrower reading, so the specification must say which
+       holds. The test expects the wider one.
+   * - Ring rows overwritten under strobes closer than a copy
+       (``test_top_findings::test_fast_strobes_during_copy``, failing,
+       marked expected to fail)
+     - The event builder decides window-lost when it reads the first row of
+       a window, and every strobe takes the ring port, so the remaining rows
+       wait. The margin of two crossings holds for strobes eight cycles
+       apart. An event read at an age of 509 crossings, followed by ten
+       strobes one cycle apart, reads rows that crossings 512 newer have
+       overwritten, and the builder's assertion on ring reads fails. The
+       jet trigger processor has the same weakness in its readout ring.
+   * - Older window after a link joins
+       (``test_top_findings::test_older_window_after_join``, failing,
+       marked expected to fail)
+     - The joining bit clears at the first accept that includes the link,
+       and from then on any window includes it. An accept that names an
+       older crossing than the one that joined, through a shorter latency or
+       a more negative window offset, reads rows written before the enable or
+       under the old delay, and sends them with clean flags. This breaks the
+       rule that no window reaches rows written under two delays. Keeping the
+       clean-since check until the window can no longer reach before it
+       (512 crossings) would close it.
    * - Pipeline use with few links on two pipelines
        (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]``,
        failing, marked expected to fail)
@@ -78,19 +128,17 @@ feature is missing, and no data corruption or hang is known.
        packer, the registers, the coefficient store, the event builder and
        the multiply-accumulate and energy stages were not laid out. An earlier layout of the whole layout build stopped in clock
        tree synthesis.
-   * - Jet trigger processor: readout ring reads under irregular strobes
-       (``test_jtp_top_expiry::test_early_strobes_at_reach``, failing,
+   * - Jet trigger processor: arming the swap right after a swap
+       (``test_jtp_top_collisions::test_writes_near_swap[arm-1]``, failing,
        marked expected to fail)
-     - The expiry age of 504 crossings leaves eight crossings for the ring
-       reads of a fragment, which end within 64 cycles of its take (header,
-       record read, four record words and one tower row a link, each ring
-       read waiting at most two cycles). Strobes that come fewer than eight
-       cycles apart, which the timing unit counts as timing errors, close
-       eight crossings in fewer cycles, so an entry taken just before its
-       expiry could read a tower row that a newer crossing has overwritten.
-       The top-level assertion on readout ring reads fires in that case, as
-       it does in the test, where an accept for a crossing 503 old is taken
-       before the next strobe and strobes then come every two or three cycles.
+     - A write of ``SWAP_CTRL`` with bit 0 set that completes in the cycle
+       after the strobe that made a swap is lost. The arm reads 0 afterwards
+       and the swap named by ``SWAP_BCID`` is not made again one orbit
+       later, although the specification clears the arm only at the swap,
+       in the strobe's own cycle. The same write one cycle earlier or later
+       is kept. The tests read the arm in ``SWAP_CTRL`` within four cycles
+       of a swap, as they read ``STATUS``, because it still reads 1 in the
+       cycle after the swap's strobe.
    * - Jet trigger processor: readout timing judged within bounds
      - The specification leaves open when the readout takes an entry. The
        system model of ``dv/jtp`` assumes that the readout takes an entry
@@ -101,12 +149,31 @@ feature is missing, and no data corruption or hang is known.
        ring's reach are judged only where these bounds decide them, and an
        accept that may have met a full queue is settled by the next header.
        Counters, sticky bits and status fields are accepted within four
-       cycles of their event.
+       cycles of their event. The bound of three cycles a word is derived for
+       strobes eight cycles apart. Strobes two cycles apart leave links 0 and
+       1 no free ring cycle, so a fragment's reads of them wait until the
+       strobes space out or the entry expires.
    * - Jet trigger processor: cases the top-level tests do not drive
-     - The top-level tests never send three strobes in consecutive cycles, an
-       accept before the first strobe after reset while enabled, or a new
-       event ID on an ignored strobe. The timing unit's own test sends the
-       first two.
+     - The top-level tests never send an accept before the first strobe after
+       reset while enabled. The timing unit's own test sends it. Three strobes
+       in consecutive cycles and new event IDs on ignored strobes are sent by
+       ``test_jtp_findings::test_findings[ignored_strobes]``. The suite builds 16 links with K = 6 and 8, and 8 links
+       with K = 4. Builds of 10, 12 and 14 links and K = 5 and 7 are in no
+       test. ``test_jtp_top_random::random_traffic`` was run by hand once on
+       12 links with K = 5 and once on 10 links with K = 7, and both passed.
+   * - Jet trigger processor: a raised alignment latency repeats crossings
+     - ``ALIGN`` can be written only while the block is disabled, but a
+       disable shorter than the increase of A lets the next enable process
+       again the crossings processed just before the disable. Each gets a
+       second record in the record ring and a second set of real-time words,
+       out of crossing order, and a fragment holds the record that the ring
+       has when the readout takes it
+       (``test_jtp_findings::test_raised_alignment_reprocesses``, 7 crossings
+       repeated after a change from 4 to 12). This follows the specification
+       as written, which does not meet the target of exactly one record a
+       crossing in crossing order. Starting no processing after an enable for
+       a crossing at or before the last one processed needs a change of the
+       specification and the timing unit.
    * - Jet trigger processor: jet position of a narrow deposit
      - A jet is placed where S3 is a local maximum, and equal S3 values are
        ordered by position alone, as the specification states. A single tower
