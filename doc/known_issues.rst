@@ -14,14 +14,17 @@ flags, two after an irregular strobe and one after a link joins.
    * - Issue
      - Reason
    * - AMP_MIN applied at the phase stage
-       (``test_top_findings::test_amp_min_after_accept``, failing, marked
-       expected to fail)
+       (``test_top_findings::test_amp_min_after_accept`` and
+       ``test_top_amp_min::test_amp_min_meets_waiting_events``, failing,
+       marked expected to fail)
      - An event accepted before an ``AMP_MIN`` write must be reconstructed
        with the old minimum, but the filter pipelines compare u with the
        register as each channel reaches the phase stage. Events in flight at
        the write get phase-invalid records, the uncorrected energy and other
-       raw decisions, and one event can mix both minimums. The minimum has to
-       travel with the event or become a bank field.
+       raw decisions, and one event can mix both minimums. In the second
+       test, four writes while events wait behind a low TREADY give 2,526
+       records that differ from the model, each in the phase-invalid flag.
+       The minimum has to travel with the event or become a bank field.
    * - Health limits written in a strobe cycle
        (``test_top_findings::test_health_write_meets_strobe``, failing,
        marked expected to fail)
@@ -72,21 +75,6 @@ flags, two after an irregular strobe and one after a link joins.
        weights, but the feeders take 5 of every 6 link events that they could
        (83.4% against the test's 98%). Moving a link to the other pipeline
        while its results drain would put it in two pipelines at once.
-   * - Minimum amplitude written under traffic
-       (``test_top_amp_min::test_amp_min_meets_waiting_events``, failing,
-       marked expected to fail)
-     - A write of ``AMP_MIN`` reaches events that were accepted before it.
-       Accepts from the cycle after a write completes must see the new
-       value, and those before it the old one, but the filter pipeline
-       compares u with the minimum as it stands when the channel is
-       reconstructed. Events that wait in the derandomizers when the
-       minimum changes, and a link event whose channels straddle the write,
-       get the phase-invalid flag, phase and correction of the new minimum.
-       In the test 2,526 records of events accepted before a write differ
-       from the model, each in the phase-invalid flag. Setting the minimum
-       only while the block is disabled and drained avoids it. A fix
-       carries the minimum with each accept, or the specification states
-       that the minimum applies at reconstruction.
    * - Accept before the first strobe after reset
      - The specification gives no crossing, BCID or announced event ID
        before the first strobe, so it leaves open what an accept does when
