@@ -247,7 +247,7 @@ module sch_filter_energy #(
 
   assign valid_o = valid_q[Stages];
 
-  // low halves that every result drops
+  // dropped low halves
   logic unused_low;
   assign unused_low = ^{square_low_q[HalfW-1:0], low_low_q[HalfW-1:0], calib_low_q[HalfW-1:0]};
 

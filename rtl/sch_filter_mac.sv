@@ -18,7 +18,7 @@ module sch_filter_mac
   logic [WINDOW-1:0][ProductW-1:0] a_product;
   logic [WINDOW-1:0][ProductW-1:0] b_product;
 
-  // samples past the window do not count
+  // zero past the window
   for (genvar i = 0; i < WINDOW; i++) begin : g_sample
     assign sample[i] = (SCH_WIN_W'(i) < window_i) ? $signed({1'b0, samples_i[i]}) : '0;
   end

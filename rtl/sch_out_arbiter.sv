@@ -13,7 +13,7 @@ module sch_out_arbiter
     input logic rst_ni,
     input logic xing_tick_i,
 
-    // only the raw credit fields are used here
+    // raw credit fields only
     // verilator lint_off UNUSEDSIGNAL
     input link_ctrl_t [Links-1:0] link_ctrl_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -59,13 +59,13 @@ module sch_out_arbiter
     logic [SCH_AXI_W-1:0] data;
   } out_word_t;
 
-  // The pick takes three cycles after a fragment starts, so the shortest packet must last four.
-  // The raw count of a fragment must also be back before its last record word is read.
+  // the pick needs three cycles after a fragment starts, and the raw count must be back before
+  // the last record word is read, so a packet must last at least four cycles
   if (FragWords < 4) begin : g_frag_check
     $error("fragments need at least three record words");
   end
 
-  // a is older than b when b - a is 1 to 63 modulo 128
+  // older when b - a is 1 to 63 modulo 128
   function automatic logic older(logic [SCH_SEQ_W-1:0] a, logic [SCH_SEQ_W-1:0] b);
     logic [SCH_SEQ_W-1:0] distance;
     distance = b - a;
@@ -172,8 +172,8 @@ module sch_out_arbiter
         .credit_o(raw_credit_o[l])
     );
 
-    // A link's next event reaches the other pipeline only after its last channel has left the
-    // feeder, long before its first record, so each buffer has one writer a cycle.
+    // one writer a cycle, because a link's next event reaches the other pipeline only after its
+    // last channel has left the feeder
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rec_hits));
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(raw_hits));
   end
@@ -192,7 +192,7 @@ module sch_out_arbiter
   logic read_last;
   logic [SCH_AXI_W-1:0] read_data;
 
-  // the reader looks only at the raw count, the assertions also at marker and link
+  // fields for the assertions
   // verilator lint_off UNUSEDSIGNAL
   sch_header_t read_hdr;
   // verilator lint_on UNUSEDSIGNAL
@@ -203,10 +203,10 @@ module sch_out_arbiter
   logic out_empty;
   logic [OutCountW-1:0] out_count;
 
-  // Pick stage 1 registers which link of every pair beats the other. The older head wins, and heads
-  // of one accept go in round robin order from the link after cur_link. Waiting fragments span
-  // fewer than 64 accepts (16 queued, 8 in a derandomizer, two in the feeders and at most 16 in a
-  // record FIFO), so the modular compare holds.
+  // pick stage 1, pairwise order
+  // the older head wins, and equal heads go round robin from the link after cur_link. the modular
+  // compare holds because waiting fragments span fewer than 64 accepts (16 queued, 8 in a
+  // derandomizer, two in the feeders and at most 16 in a record fifo)
   logic [Links-1:0] after_cur;
   logic [Links-1:0][Links-1:0] beats;
   logic [Links-1:0][Links-1:0] beats_q;
@@ -242,7 +242,7 @@ module sch_out_arbiter
     end
   end
 
-  // pick stage 2 registers the link that beats every other link seen ready
+  // pick stage 2, one winner
   logic [Links-1:0] winner;
   logic [SCH_LINK_W-1:0] winner_link;
   logic pick_valid_q;
@@ -298,9 +298,8 @@ module sch_out_arbiter
     assign raw_re[l] = issue_raw && cur_link == SCH_LINK_W'(l);
   end
 
-  // A packet boundary takes the registered pick. It has seen the current link's head change,
-  // because a packet is issued over at least four cycles, and only the current link can have
-  // lost readiness since.
+  // a packet boundary takes the registered pick. it has seen the current link's head change,
+  // because a packet takes at least four cycles, and only the current link can have lost readiness
   assign advance = issue_last || !active;
 
   // round robin starts at link 0 after reset
@@ -332,7 +331,7 @@ module sch_out_arbiter
     end
   end
 
-  // ram reads return one cycle later
+  // read stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid  <= 1'b0;
@@ -353,7 +352,7 @@ module sch_out_arbiter
       rec_rdata[read_link[LinkIdxW-1:0]];
   assign read_hdr = read_data;
 
-  // the queue covers the read latency, so words leave back to back
+  // deep enough for back-to-back words
   sch_fifo #(
       .data_t(out_word_t),
       .DEPTH (OutDepth)
@@ -371,11 +370,10 @@ module sch_out_arbiter
 
   assign m_axis_tvalid_o = !out_empty;
   assign m_axis_tdata_o  = out_head.data;
-  // The queue storage has no reset, so TLAST is held low while the queue is empty to keep it known
-  // after reset.
+  // the queue storage has no reset, so tlast is forced low while the queue is empty
   assign m_axis_tlast_o  = !out_empty && out_head.last;
 
-  // packet monitor for the assertions
+  // packet monitor
   logic handshake;
   logic out_hold;
   // verilator lint_off UNUSEDSIGNAL
@@ -401,7 +399,7 @@ module sch_out_arbiter
     end
   end
 
-  // packet at the read stage, counted from its header
+  // read stage word count
   logic [BeatW-1:0] words_left;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -413,7 +411,7 @@ module sch_out_arbiter
     end
   end
 
-  // heads as the pick saw them
+  // heads seen by the pick
   logic [Links-1:0][SCH_SEQ_W-1:0] seen_seq_q;
   logic [SCH_LINK_W-1:0] seen_cur_q;
   int unsigned seen_cur;
@@ -431,8 +429,8 @@ module sch_out_arbiter
     return (link > previous) ? link - previous - 1 : link + Links - previous - 1;
   endfunction
 
-  // The ready heads must lie within 64 consecutive sequence numbers. Pairwise distances below 64
-  // alone would still allow a cycle in the older-than relation.
+  // all ready heads within 64 sequence numbers, because pairwise distances alone allow a cycle in
+  // the older-than relation
   logic [Links-1:0] heads_after;
 
   always_comb begin
@@ -475,7 +473,7 @@ module sch_out_arbiter
       reserve_valid_i |-> 32'(reserve_link_i) < Links);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !active |-> rec_left == '0);
 
-  // whole packets, one at a time
+  // whole packets in turn
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_valid |-> read_header == (words_left == '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -41,7 +41,7 @@ module sch_out_buffer
   localparam int unsigned FragSlots = RecDepth / FragWords;
   localparam int unsigned SlotCountW = $clog2(FragSlots + 1);
 
-  // pointers carry one wrap bit above the address
+  // pointers with a wrap bit
   logic [RecAW:0] alloc_ptr;
   logic [RecAW:0] commit_ptr;
   logic [RecAW:0] start_ptr;
@@ -63,7 +63,7 @@ module sch_out_buffer
     $error("raw FIFO must hold two link events of raw data and fit SCH_RAW_AW");
   end
 
-  // record FIFO pointers
+  // record fifo pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_ptr  <= '0;
@@ -86,7 +86,7 @@ module sch_out_buffer
     end
   end
 
-  // raw FIFO pointers
+  // raw fifo pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_wr_ptr <= '0;
@@ -108,7 +108,7 @@ module sch_out_buffer
   assign raw_free_o = (SCH_RAW_AW + 1)'(RawDepth) - (SCH_RAW_AW + 1)'(raw_used);
   assign ready_o = (commit_ptr != start_ptr);
 
-  // accept sequence of every reserved fragment not yet started
+  // sequence of reserved fragments
   logic seq_full;
   logic seq_empty;
   logic [SlotCountW-1:0] seq_count;

@@ -16,7 +16,7 @@ module sch_packer
     input logic event_valid_i,
     input pack_event_t event_i,
     input logic result_valid_i,
-    // sample bits above the sample width are not shipped
+    // bits above the sample width
     // verilator lint_off UNUSEDSIGNAL
     input result_t result_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -118,7 +118,7 @@ module sch_packer
   logic [SCH_MAX_CHANNELS-1:0] raw_mask;
   logic drop_seen;
 
-  // raw words claimed and not yet taken by the arbiter
+  // claimed raw words in flight
   logic [Links-1:0][PendingW-1:0] pending;
 
   // raw admission

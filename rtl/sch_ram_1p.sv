@@ -20,8 +20,7 @@ module sch_ram_1p #(
   localparam bit UseMacros = 1'b0;
 `endif
 
-  // Simulation shows the undefined read word as x, or as a fixed pattern in Verilator, which has
-  // no x.
+  // undefined read word, a fixed pattern in verilator because it has no x
 `ifndef SYNTHESIS
 `ifdef VERILATOR
   localparam logic [WIDTH-1:0] ReadPoison = WIDTH'({(WIDTH + 7) / 8{8'hA5}});
@@ -32,8 +31,8 @@ module sch_ram_1p #(
 
   if (UseMacros) begin : g_macro
 `ifdef SCH_ASAP7_MACROS
-    // The width is tiled from 256-deep macros in 32-bit steps, using the binary weights of the step
-    // count (256, 128, 64 and 32 bits), which wastes less than one step per row.
+    // 256-deep macros of 256, 128, 64 and 32 bits, tiled by the binary weights of the 32-bit step
+    // count
     localparam int unsigned MacroDepth = 256;
     localparam int unsigned MacroAW = 8;
     localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
@@ -120,8 +119,7 @@ module sch_ram_1p #(
 
     assign read_row = row_rdata[row_q];
 
-    // The macro output is undefined after a write or an idle cycle, so the word is kept here for a
-    // caller that takes it later than the cycle after its read.
+    // held read word, because the macro output is undefined after a write or an idle cycle
     if (HOLD_READ) begin : g_hold
       logic read_q;
       logic [WIDTH-1:0] hold_q;
@@ -148,8 +146,8 @@ module sch_ram_1p #(
         end
       end
 `ifndef SYNTHESIS
-      // The word is poisoned on every cycle that is not the cycle after a read, as a macro leaves
-      // it undefined, so a caller that relies on a held word fails its tests.
+      // poisoned outside the cycle after a read, as on a macro, so a caller that relies on a held
+      // word fails its tests
       if (!HOLD_READ && !(en_i && !we_i)) begin
         rdata_o <= ReadPoison;
       end
@@ -158,8 +156,8 @@ module sch_ram_1p #(
   end
 
   // assertions
-  // the wrapper has no reset and its caller is reset by the first clock edge at power-on, so the
-  // checks start one edge later
+  // the wrapper has no reset and its caller is reset by the first edge at power-on, so the checks
+  // start one edge later
   assert property (@(posedge clk_i) 1'b1 ##1 en_i |-> 32'(addr_i) < DEPTH);
 
 endmodule

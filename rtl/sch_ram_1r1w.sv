@@ -21,8 +21,7 @@ module sch_ram_1r1w #(
   localparam bit UseMacros = 1'b0;
 `endif
 
-  // Simulation shows the undefined read word as x, or as a fixed pattern in Verilator, which has
-  // no x.
+  // undefined read word, a fixed pattern in verilator because it has no x
 `ifndef SYNTHESIS
 `ifdef VERILATOR
   localparam logic [WIDTH-1:0] ReadPoison = WIDTH'({(WIDTH + 7) / 8{8'hA5}});
@@ -98,8 +97,7 @@ module sch_ram_1r1w #(
 
     assign read_row = row_rdata[row_q];
 
-    // The macro output is undefined between reads, so the word is kept here for a caller
-    // that takes it later than the cycle after its read.
+    // held read word, because the macro output is undefined between reads
     if (HOLD_READ) begin : g_hold
       logic read_q;
       logic [WIDTH-1:0] hold_q;
@@ -128,8 +126,8 @@ module sch_ram_1r1w #(
         rdata_o <= mem[raddr_i];
       end
 `ifndef SYNTHESIS
-      // The word is poisoned on every cycle that is not the cycle after a read, as a macro leaves
-      // it undefined, so a caller that relies on a held word fails its tests.
+      // poisoned outside the cycle after a read, as on a macro, so a caller that relies on a held
+      // word fails its tests
       if (!HOLD_READ && !re_i) begin
         rdata_o <= ReadPoison;
       end
@@ -138,8 +136,8 @@ module sch_ram_1r1w #(
   end
 
   // assertions
-  // the wrapper has no reset and its caller is reset by the first clock edge at power-on, so the
-  // checks start one edge later
+  // the wrapper has no reset and its caller is reset by the first edge at power-on, so the checks
+  // start one edge later
   assert property (@(posedge clk_i) 1'b1 ##1 we_i |-> 32'(waddr_i) < DEPTH);
   assert property (@(posedge clk_i) 1'b1 ##1 re_i |-> 32'(raddr_i) < DEPTH);
 

@@ -131,7 +131,7 @@ module sch_recip #(
     shift_q <= {coarse_shift_q, fine_shift};
   end
 
-  // seed lookup on the leading mantissa bits
+  // seed lookup
   assign index = mantissa_q[MantW-2-:IndexW];
 
   sch_recip_table u_table (
