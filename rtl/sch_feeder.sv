@@ -35,14 +35,12 @@ module sch_feeder
   localparam int unsigned SampleW = CFG.sample_width;
   localparam int unsigned LeftW = SCH_CHAN_W + 1;
 
-  // The first row of the next event may be requested this many channels
-  // before the send buffer empties. It lands in the load buffer on the edge
-  // that copies the previous event out, two cycles after the request.
+  // the next event's first row is requested this many channels before the send buffer empties,
+  // and it lands in the load buffer two cycles later, on the edge that copies the previous event
   localparam logic [LeftW-1:0] StartLead = LeftW'(3);
 
-  // Ready rises this many channels before the load buffer frees, which covers
-  // the scheduler's pick and grant registers and one lost arbitration, so
-  // that W = C streams without a gap.
+  // ready rises this many channels before the load buffer frees, to cover the scheduler's pick
+  // and grant registers and one lost arbitration, so that W = C streams without a gap
   localparam logic [LeftW-1:0] ReadyLead = LeftW'(8);
 
   typedef enum logic [1:0] {
@@ -224,8 +222,7 @@ module sch_feeder
   assign chan_valid_o = chan_valid_q;
   assign chan_o = chan_q;
 
-  // The send grant is replaced only on the last channel, so it still names
-  // the event in the cycle of its first channel.
+  // the send grant changes only on the last channel, so it still names the event at its first
   assign pack_event_valid_o = chan_valid_q && chan_q.first;
   assign pack_event_o = pack_event_t'(send_grant_q);
   assign done_o = chan_valid_q && chan_q.last;

@@ -102,6 +102,11 @@ module sch_regs
   localparam logic [3:0] WordBusyXings = 4'hA;
   localparam logic [3:0] WordRawDropped = 4'hB;
 
+  // address spaces
+  localparam logic [1:0] SpaceGlobal = 2'd0;
+  localparam logic [1:0] SpaceLink = 2'd1;
+  localparam logic [4:0] BlockStaging = 5'd1;
+
   // coefficient commands
   localparam logic [1:0] CmdStore = 2'd1;
   localparam logic [1:0] CmdLoad = 2'd2;
@@ -114,11 +119,43 @@ module sch_regs
   } apb_state_e;
 
   typedef struct packed {
+    logic [1:0] space;
+    logic [3:0] link;
+    logic [3:0] word;
+    logic [1:0] byte_offset;
+  } link_addr_t;
+
+  typedef struct packed {
+    logic [4:0] block;
+    logic [4:0] index;
+    logic [1:0] byte_offset;
+  } staging_addr_t;
+
+  typedef struct packed {
     logic [3:0] channel;
     logic [3:0] link;
     logic bank;
     logic [1:0] command;
   } coef_cmd_reg_t;
+
+  typedef struct packed {
+    logic [15:0] unused_high;
+    logic [3:0] channel;
+    logic [3:0] link;
+    logic [2:0] unused_mid;
+    logic bank;
+    logic [1:0] unused_low;
+    logic [1:0] command;
+  } coef_cmd_word_t;
+
+  typedef struct packed {
+    logic [19:0] unused_high;
+    logic [SCH_DELAY_W-1:0] delay;
+    logic [4:0] unused_low;
+    logic auto_rejoin;
+    logic force_quarantine;
+    logic enable;
+  } link_ctrl_word_t;
 
   typedef struct packed {
     logic evid_jump;
@@ -149,6 +186,13 @@ module sch_regs
   // access decode
   logic access;
   logic [SCH_APB_AW-1:0] addr;
+  // byte offsets and reserved bits unused
+  // verilator lint_off UNUSEDSIGNAL
+  link_addr_t link_addr;
+  staging_addr_t staging_addr;
+  coef_cmd_word_t cmd_word;
+  link_ctrl_word_t ctrl_word;
+  // verilator lint_on UNUSEDSIGNAL
   logic write_full;
   logic global_space;
   logic staging_space;
@@ -161,12 +205,18 @@ module sch_regs
   assign access = psel_i && penable_i && (state == ApbIdle);
   assign addr = {paddr_i[SCH_APB_AW-1:2], 2'b00};
   assign write_full = (pstrb_i == 4'hF);
-  assign global_space = (addr[11:10] == 2'b00);
-  assign staging_index = addr[6:2];
-  assign staging_space = (addr[11:7] == 5'b00001) && (staging_index < 5'(SCH_STAGING_WORDS));
-  assign link_index = addr[9:6];
-  assign link_word = addr[5:2];
-  assign link_space = (addr[11:10] == 2'b01) && LinkMap[link_index];
+  assign link_addr = addr;
+  assign staging_addr = addr;
+  assign cmd_word = pwdata_i;
+  assign ctrl_word = pwdata_i;
+
+  assign global_space = (link_addr.space == SpaceGlobal);
+  assign staging_index = staging_addr.index;
+  assign staging_space = (staging_addr.block == BlockStaging) &&
+      (staging_index < 5'(SCH_STAGING_WORDS));
+  assign link_index = link_addr.link;
+  assign link_word = link_addr.word;
+  assign link_space = (link_addr.space == SpaceLink) && LinkMap[link_index];
 
   always_comb begin
     link_hit = '0;
@@ -174,11 +224,10 @@ module sch_regs
   end
 
   // link inactivity
-
-  // A delay change is decided in the fourth access cycle and needs the link inactive in all four.
-  // An accept samples the link state one cycle after it arrives and shows in link_events_i five
+  // a delay change is decided in the fourth access cycle and needs the link inactive in all four.
+  // an accept samples the link state one cycle after it arrives and shows in link_events_i five
   // cycles after it arrives, so every accept that the flag still misses saw the link inactive.
-  // The wait lets a write that follows a quarantine at once pass this check.
+  // the hold wait lets a write that follows a quarantine at once pass this check
   logic [Links-1:0][HoldCycles-1:0] inactive_q;
   logic [Links-1:0] settled;
 
@@ -258,10 +307,10 @@ module sch_regs
   assign window_ok = (new_window >= 4'd5) && (32'(new_window) <= CFG.max_window);
 
   assign new_cmd = '{
-          channel: pwdata_i[15:12],
-          link: pwdata_i[11:8],
-          bank: pwdata_i[4],
-          command: pwdata_i[1:0]
+          channel: cmd_word.channel,
+          link: cmd_word.link,
+          bank: cmd_word.bank,
+          command: cmd_word.command
       };
   assign cmd_ok = ((new_cmd.command == CmdStore) || (new_cmd.command == CmdLoad))
       && LinkMap[new_cmd.link] && (32'(new_cmd.channel) < CFG.channels)
@@ -274,7 +323,7 @@ module sch_regs
   end
 
   assign delay_change = pwrite_i && link_space && (link_word == WordLinkCtrl) &&
-                        (pwdata_i[11:8] != sel_ctrl.delay);
+                        (ctrl_word.delay != sel_ctrl.delay);
 
   always_comb begin
     read_data = '0;
@@ -335,10 +384,13 @@ module sch_regs
           refused = !window_ok || !sync_status_i.bank_idle[addr[2]];
         end
         AddrCoefCmd: begin
-          read_data[1:0] = coef_cmd_q.command;
-          read_data[4] = coef_cmd_q.bank;
-          read_data[11:8] = coef_cmd_q.link;
-          read_data[15:12] = coef_cmd_q.channel;
+          read_data = coef_cmd_word_t'{
+              channel: coef_cmd_q.channel,
+              link: coef_cmd_q.link,
+              bank: coef_cmd_q.bank,
+              command: coef_cmd_q.command,
+              default: '0
+          };
           writable = 1'b1;
           refused = !cmd_ok;
         end
@@ -358,10 +410,13 @@ module sch_regs
     end else if (link_space) begin
       unique case (link_word)
         WordLinkCtrl: begin
-          read_data[0] = sel_ctrl.enable;
-          read_data[1] = sel_ctrl.force_quarantine;
-          read_data[2] = sel_ctrl.auto_rejoin;
-          read_data[11:8] = sel_ctrl.delay;
+          read_data = link_ctrl_word_t'{
+              delay: sel_ctrl.delay,
+              auto_rejoin: sel_ctrl.auto_rejoin,
+              force_quarantine: sel_ctrl.force_quarantine,
+              enable: sel_ctrl.enable,
+              default: '0
+          };
           writable = 1'b1;
           refused = delay_change &&
               !((!sel_ctrl.enable || sel_health.quarantined) && sel_settled && !sel_held);
@@ -432,12 +487,11 @@ module sch_regs
       };
 
   // delay change taken
-
-  // The commit leaves without a register, because the ingress must hold off a rejoin in the
-  // deciding cycle as well as in the cycles before it sees delay_write_o.
+  // the commit leaves unregistered, because the ingress must hold off a rejoin in the deciding
+  // cycle as well as in the cycles before it sees delay_write_o
   for (genvar l = 0; l < Links; l++) begin : g_delay_commit
     assign delay_commit_o[l] = write_ok && link_hit[l] && (link_word == WordLinkCtrl) &&
-                               (pwdata_i[11:8] != link_ctrl_q[l].delay);
+                               (ctrl_word.delay != link_ctrl_q[l].delay);
   end
 
   // apb handshake
@@ -531,7 +585,8 @@ module sch_regs
 
   assign gctrl_o = gctrl_q;
 
-  // The arm leaves in the completing cycle, so an accept in that cycle still sees the old state.
+  // swap arm
+  // the arm leaves in the completing cycle, so an accept in that cycle still sees the old state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       swap_arm_o <= 1'b0;
@@ -567,10 +622,10 @@ module sch_regs
         if (select) begin
           unique case (link_word)
             WordLinkCtrl: begin
-              link_ctrl_q[l].enable <= pwdata_i[0];
-              link_ctrl_q[l].force_quarantine <= pwdata_i[1];
-              link_ctrl_q[l].auto_rejoin <= pwdata_i[2];
-              link_ctrl_q[l].delay <= pwdata_i[11:8];
+              link_ctrl_q[l].enable <= ctrl_word.enable;
+              link_ctrl_q[l].force_quarantine <= ctrl_word.force_quarantine;
+              link_ctrl_q[l].auto_rejoin <= ctrl_word.auto_rejoin;
+              link_ctrl_q[l].delay <= ctrl_word.delay;
             end
             WordLinkHealth: begin
               link_ctrl_q[l].error_weight <= pwdata_i[7:0];
@@ -725,7 +780,7 @@ module sch_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) (delay_write_o & $past(held)) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) state == ApbHold |-> delay_change);
 
-  // no rejoin between a delay commit and the restart of the clean run
+  // no rejoin during a delay change
   assert property (@(posedge clk_i) disable iff (!rst_ni) (delay_write_o & active) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) (delay_written & active) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) (restart_due & ~run_restarted) == '0);
