@@ -21,7 +21,19 @@ feature is missing, and no data corruption or hang is known.
        paces the rounds. With weights 2, 1, 1 and 1 the shares meet the
        weights, but the feeders take 5 of every 6 link events that they could
        (83.4% against the test's 98%). Moving a link to the other pipeline
-       while its results drain would put it in two pipelines at once.
+       while its results drain would put it in two pipelines at once. A
+       work-conserving rule was tried and not kept: a feeder with no link
+       with credit to take borrowed for a link it could take, down to two
+       rounds of debt carried into later rounds, and claimed the lightest
+       link of the other pipeline, which was then held from its own pipeline
+       until it was unbound. In the tests of ``make test`` it carried 100.1%
+       of capacity with the shares exact in this case, and passed the rest of
+       ``test_scheduler_unit`` and ``test_top_regrant``, but in
+       ``test_top_regrant::test_weights_two_pipelines``, where every link is
+       backlogged for only eight rounds, the debt was not repaid and the
+       shares came out as 0.497, 0.150, 0.175 and 0.177. Its wait bound
+       needed 7 x S + 2 grants, and the scheduler proof's induction did not
+       finish within the 600 s limit at depth 4 or 2.
    * - Short rate run in ``make test`` (``test_top_targets::test_rate``,
        reported as expected to fail when the latency is above the target)
      - The short run measures 661 cycles at the 99.9th percentile over 1,009
