@@ -135,7 +135,8 @@ event_id_jump                   ``sch_trigger_sync``   a queued accept whose eve
 bank_swap                       ``sch_trigger_sync``   an accept that takes the other bank                                      25
 irregular_strobe                ``sch_trigger_sync``   an irregular strobe                                                      10
 window_before_irregular_strobe  ``sch_trigger_sync``   an event whose window starts before an irregular strobe                  53
-link_joins                      ``sch_trigger_sync``   an event that ends the joining of a link                                226
+joining_link_left_out           ``sch_trigger_sync``   an event that leaves out a joining link, window before its S_l      not run
+joining_link_live               ``sch_trigger_sync``   an event that includes a joining link                               not run
 second_frame_in_crossing        ``sch_link_ingress``   a crossing closed after a second frame                                  768
 bcid_mismatch_row               ``sch_link_ingress``   a row written BCID-mismatched                                         2,477
 quarantine_on_score             ``sch_link_ingress``   quarantine on the error score                                            65
@@ -163,6 +164,8 @@ counter_clear_meets_increment   ``sch_regs``           a counter clear in the cy
 sticky_set_meets_clear          ``sch_regs``           a sticky bit set in the cycle of its clear                                1
 ==============================  =====================  ================================================================  =========
 
-Every cover point was hit. Quarantine on the stuck limit, the window copied
+Every cover point of that run was hit. The two joining points replaced a point
+on the end of joining at an accept when that rule was dropped, and they have
+not yet been through ``make coverage``. Quarantine on the stuck limit, the window copied
 from the oldest row, the counter clear that meets an increment and the sticky
 bit set in the cycle of its clear were hit once each.

@@ -33,8 +33,9 @@ First review
      - A 16-bit clean-since crossing compared forever drops a rejoined link
        out of the live mask for half of every 65,536 crossings.
      - high
-     - A joining bit gates the comparison and clears at the first accept that
-       includes the link or 1,024 crossings after the clean-since crossing.
+     - A joining bit gates the comparison and clears 1,024 crossings after
+       the clean-since crossing (it first also cleared at the first accept
+       that included the link, which row 29 removes).
      - ``test_top_health::test_rejoin_live_past_wrap``
    * - 3
      - A coefficient store in a pipeline bubble frees the a and b macro, but
@@ -300,3 +301,59 @@ it was taken.
        issues.
      - ``test_top_regrant::test_weights_two_pipelines``,
        ``test_scheduler_unit`` (few links on two pipelines)
+
+Review of the RTL
+-----------------
+
+The RTL was read against this specification after the first full landing. The
+rows below are the faults found in the link ingress and the trigger
+synchronizer, each with the test that was written from its failing case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 26
+     - Link 1 (D = 2) sends a frame with the frame-error flag, and a
+       ``LINK_HEALTH`` write that raises the error weight from 16 to 64
+       completes in the cycle of the strobe that closes that row. The row is
+       closed one cycle after its strobe with control registered once, so it
+       is scored 64 instead of 16, and a lowered limit quarantines the link
+       one crossing early.
+     - low
+     - The error weight, error limit, stuck limit and rejoin count take a
+       second register stage, like the arrival delay, so a write in a
+       strobe's cycle reaches only rows closed by later strobes.
+     - ``test_top_findings::test_health_write_meets_strobe``, assertion in
+       ``sch_link_ingress`` (a close uses the fields of two cycles before)
+   * - 27
+     - W = 5. An accept in crossing 390 names its own crossing (window 388 to
+       392), and the strobe of 391 comes 16 cycles late with its BCID two
+       ahead. The rows of 391 and 392 are written in the new numbering, but
+       the entry was marked only when it entered the queue, so all four
+       fragments carry rows of two numberings with clean flags.
+     - medium
+     - An irregular strobe marks every queued entry whose window ends at or
+       after its crossing R strobe-error, so the event is window-lost. Accepts
+       still in the synchronizer's stages are marked as they are pushed. The
+       specification states this reading.
+     - ``test_top_findings::test_strobe_lost_while_window_open``,
+       ``test_link_unit::test_trigger_sync`` (marks of waiting entries),
+       assertions in ``sch_accept_queue``
+   * - 29
+     - Link 2 is enabled with its delay lowered from 5 to 3. The first accept
+       after S includes it and cleared the joining bit, so the next accept,
+       whose window starts four crossings before S, also included it and read
+       rows written under the old delay with clean flags.
+     - medium
+     - The joining bit no longer clears at an accept. It clears when K - S_l
+       reaches 1,024, after which every window that starts before S_l is
+       expired and reads no row.
+     - ``test_top_findings::test_older_window_after_join``, assertions in
+       ``sch_trigger_sync`` (no joining link live before S_l) and
+       ``sch_link_ingress`` (joining ends only by age)

@@ -144,7 +144,13 @@ irregular strobe still advances the crossing counter, sets the sticky timing
 error and increments the timing-error counter, and it records its crossing
 number R. For the next 512 crossings, every accept whose window starts before
 R (by the signed 16-bit difference) is marked window-lost and strobe-error,
-because rows written before R belong to a different BCID numbering.
+because rows written before R belong to a different BCID numbering. An accept
+queued before the irregular strobe (in an earlier cycle) is marked in the same
+way, in the fragment of link l, when the last crossing of its window is at or
+after R - D_l (signed 16-bit difference), where D_l is the link's arrival
+delay. Its crossing was found in the old numbering, while the rows of link l
+from crossing R - D_l on are written from frames that arrived after the
+irregular strobe.
 
 An accept in a cycle with ``accept_i`` high is evaluated against the current
 crossing K and its BCID B. An accept in the same cycle as a strobe is
@@ -188,9 +194,12 @@ A link joins in two ways:
 * When it rejoins from quarantine, the joining bit is set and S_l is the
   first crossing of the clean run that allowed the rejoin.
 
-The joining bit clears at the first accept whose live mask includes the link,
-or when K - S_l reaches 1,024. A rejoin after a clean run of 1,024 crossings or
-more therefore leaves the joining bit clear.
+The joining bit clears only when K - S_l reaches 1,024. Until then every
+accept is checked against S_l, whatever accepts included the link before it,
+so no window of a live link reaches a row written before S_l. A window that
+starts before S_l after that is more than 510 crossings old and is window-lost,
+so it reads no row. A rejoin after a clean run of 1,024 crossings or more
+leaves the joining bit clear.
 
 Error score and quarantine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -695,7 +704,9 @@ Link fails mid-event               row status        fragment sent with the wind
 Window overwritten before read     event builder     window-lost flag, samples taken as zero
 Accept waits past the ring         synchronizer      expired entry, window-lost fragment at once
 Irregular strobe                   synchronizer      sticky, counter, strobe-error and window-lost
-                                                     flags on windows that start before it
+                                                     flags on windows that start before it, and on
+                                                     queued windows whose rows are not all written
+                                                     before it
 Accept on a full queue             synchronizer      dropped, counter, sticky, flag on the next event
 Event ID jump                      synchronizer      header flag, counter, sticky
 Raw credit or buffer exhausted     packer            raw dropped, flags, counter
@@ -713,8 +724,9 @@ Requests that meet
 A register write completes in the cycle in which PREADY is high. Frames,
 strobes and accepts from the next cycle on see the written value, and those in
 the completing cycle or earlier see the old one. In particular, a strobe
-writes the row that it closes with the arrival delay and orbit length in force
-before its own cycle, and the clean-since crossing of an enable is counted
+writes and scores the row that it closes with the arrival delay, orbit length,
+error weight, error limit, stuck limit and rejoin count in force before its
+own cycle, and the clean-since crossing of an enable is counted
 from the crossing that is current in the cycle after the write completes. An
 accept sees the link health and live state of the cycles before its own, and
 a strobe in the accept's cycle changes only its crossing, BCID, announced
@@ -733,5 +745,7 @@ Swap taking effect and a store                  cannot meet: a store to the swap
                                                 while armed
 Accept and a write of ``SWAP_CTRL``             the accept sees the arm state before the write
 Accept and a write of ``LINK_CTRL``             the accept sees the link state before the write
+Strobe and a write of ``LINK_HEALTH`` or        the row that the strobe closes is scored with the
+``LINK_STUCK``                                  old fields
 Two accepts for the same crossing               both queued as separate events
 ==============================================  =========================================================

@@ -3,7 +3,7 @@ Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found by a test or by reading the design, with its reason. No
-feature is missing and no hang is known. The first five rows are faults found
+feature is missing and no hang is known. The first four rows are faults found
 by reading the RTL. Three of them send rows of other crossings with clean
 flags, two after an irregular strobe and one after a link joins.
 
@@ -22,15 +22,6 @@ flags, two after an irregular strobe and one after a link joins.
        the write get phase-invalid records, the uncorrected energy and other
        raw decisions, and one event can mix both minimums. The minimum has to
        travel with the event or become a bank field.
-   * - Health limits written in a strobe cycle
-       (``test_top_findings::test_health_write_meets_strobe``, failing,
-       marked expected to fail)
-     - The link ingress registers its control once, and the row that a strobe
-       closes is scored one cycle after the strobe, so an error weight, error
-       limit or stuck limit written in the strobe's own cycle already applies
-       to that row. A weight raised from 16 to 64 in that cycle gives a score
-       of 64 where the specification gives 16, and a lowered limit
-       quarantines the link one crossing early.
    * - Accept queued before an irregular strobe
        (``test_top_findings::test_strobe_lost_while_window_open``, failing,
        marked expected to fail)

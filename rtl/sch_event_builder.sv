@@ -16,6 +16,8 @@ module sch_event_builder
     // accept queue
     input accept_t [SCH_ACCEPT_DEPTH-1:0] queue_entry_i,
     input logic [SCH_ACCEPT_DEPTH-1:0] queue_expired_i,
+    input logic [SCH_ACCEPT_DEPTH-1:0][SCH_DELAY_W:0] queue_split_i,
+    input logic [SCH_DELAY_W-1:0] delay_i,
     input logic [SCH_QPTR_W-1:0] queue_wr_ptr_i,
     output logic [SCH_QPTR_W-1:0] rd_ptr_o,
 
@@ -79,6 +81,7 @@ module sch_event_builder
   // head decision
   logic head_live;
   logic head_expired;
+  logic head_split;
   logic [SCH_XING_W-1:0] head_age;
   logic [SCH_XING_W-1:0] head_margin;
   logic head_lost;
@@ -176,10 +179,11 @@ module sch_event_builder
   assign head_margin = written_xing_i - head_last_q;
   assign head_ready = !head_margin[SCH_XING_W-1];
 
-  // The expired bit is taken from the queue itself, not the snapshot, because the synchronizer
-  // can set it in any cycle while the entry waits.
+  // The expired bit and the split delay are taken from the queue itself, not the snapshot, because
+  // the synchronizer can change them in any cycle while the entry waits.
   assign head_expired = queue_expired_i[rd_ptr_q[QueueIdxW-1:0]];
-  assign head_lost = head_expired || head_q.strobe_error ||
+  assign head_split = {1'b0, delay_i} >= queue_split_i[rd_ptr_q[QueueIdxW-1:0]];
+  assign head_lost = head_expired || head_q.strobe_error || head_split ||
                      (!head_age[SCH_XING_W-1] && head_age > Reach);
 
   assign skip = head_valid_q && !head_q.live[LINK];
@@ -304,7 +308,7 @@ module sch_event_builder
     new_desc.flags.window_lost = head_lost;
     new_desc.flags.evid_jump = head_q.evid_jump;
     new_desc.flags.accepts_lost = head_q.accepts_lost;
-    new_desc.flags.strobe_error = head_q.strobe_error;
+    new_desc.flags.strobe_error = head_q.strobe_error || head_split;
   end
 
   // Row status arrives one cycle after the commit, so the slot being filled is never the slot

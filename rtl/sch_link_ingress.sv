@@ -26,7 +26,6 @@ module sch_link_ingress
     input link_ctrl_t ctrl_i,
     input logic delay_commit_i,
     input logic delay_write_i,
-    input logic join_done_i,
 
     // health
     output link_state_t state_o,
@@ -46,6 +45,7 @@ module sch_link_ingress
   localparam int unsigned CountW = 16;
   localparam logic [CountW-1:0] CountMax = '1;
   localparam logic [SCH_XING_W-1:0] JoinSpan = SCH_XING_W'(SCH_JOIN_SPAN);
+  localparam int unsigned HealthW = 8 + 2 * CountW;
 
   function automatic logic [CountW-1:0] saturating_increment(logic [CountW-1:0] value);
     return (value == CountMax) ? value : value + 1'b1;
@@ -58,6 +58,12 @@ module sch_link_ingress
   link_ctrl_t ctrl_q;
   logic delay_write_q;
   logic [SCH_BCID_BYTE_W-1:0] orbit_byte_q;
+
+  // health fields one stage later
+  logic [7:0] error_weight_q;
+  logic [15:0] error_limit_q;
+  logic [15:0] stuck_limit_q;
+  logic [15:0] rejoin_count_q;
 
   // open interval
   logic held_valid;
@@ -117,19 +123,29 @@ module sch_link_ingress
   // registered inputs
 
   // Frames take one register, like the strobe on its way to the tick, so a frame in the strobe's
-  // own cycle lands in the new interval. Control also waits a cycle, which makes a register write
-  // act on strobes and accepts from the cycle after it is answered.
+  // own cycle lands in the new interval. The registers show a write in the cycle that answers it,
+  // and one stage of control is enough for accepts. A row is closed in the tick, one cycle after
+  // its strobe, so the fields used at a close (delay, orbit and the health fields) take a second
+  // stage, and a write in the strobe's own cycle reaches only rows closed by later strobes.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_valid_q <= 1'b0;
       ctrl_q <= '0;
       delay_write_q <= 1'b0;
       orbit_byte_q <= '0;
+      error_weight_q <= '0;
+      error_limit_q <= '0;
+      stuck_limit_q <= '0;
+      rejoin_count_q <= '0;
     end else begin
       frame_valid_q <= frame_valid_i;
       ctrl_q <= ctrl_i;
       delay_write_q <= delay_write_i;
       orbit_byte_q <= orbit_i[SCH_BCID_BYTE_W-1:0];
+      error_weight_q <= ctrl_q.error_weight;
+      error_limit_q <= ctrl_q.error_limit;
+      stuck_limit_q <= ctrl_q.stuck_limit;
+      rejoin_count_q <= ctrl_q.rejoin_count;
     end
   end
 
@@ -228,21 +244,21 @@ module sch_link_ingress
   assign close = xing_tick_i && enabled;
 
   // score candidates
-  assign score_raised = {1'b0, score} + (CountW + 1)'(ctrl_q.error_weight);
+  assign score_raised = {1'b0, score} + (CountW + 1)'(error_weight_q);
   assign score_lowered = (score == '0) ? '0 : score - 1'b1;
-  assign score_up = (score_raised >= {1'b0, ctrl_q.error_limit}) ? ctrl_q.error_limit :
-                                                                     score_raised[CountW-1:0];
-  assign score_down = (score_lowered >= ctrl_q.error_limit) ? ctrl_q.error_limit : score_lowered;
-  assign score_hit_up = (ctrl_q.error_limit != '0) && (score_raised >= {1'b0, ctrl_q.error_limit});
-  assign score_hit_down = (ctrl_q.error_limit != '0) && (score_lowered >= ctrl_q.error_limit);
+  assign score_up = (score_raised >= {1'b0, error_limit_q}) ? error_limit_q :
+                                                               score_raised[CountW-1:0];
+  assign score_down = (score_lowered >= error_limit_q) ? error_limit_q : score_lowered;
+  assign score_hit_up = (error_limit_q != '0) && (score_raised >= {1'b0, error_limit_q});
+  assign score_hit_down = (error_limit_q != '0) && (score_lowered >= error_limit_q);
 
   // stuck run
   assign missing_raised = saturating_increment(missing_run);
-  assign stuck_hit = (ctrl_q.stuck_limit != '0) && (missing_raised >= ctrl_q.stuck_limit);
+  assign stuck_hit = (stuck_limit_q != '0) && (missing_raised >= stuck_limit_q);
 
   // clean run
   assign clean_raised = saturating_increment(clean_run);
-  assign rejoin_target = (ctrl_q.rejoin_count == '0) ? CountW'(1) : ctrl_q.rejoin_count;
+  assign rejoin_target = (rejoin_count_q == '0) ? CountW'(1) : rejoin_count_q;
 
   always_comb begin
     clean_next = clean_run;
@@ -317,15 +333,17 @@ module sch_link_ingress
           cause_score  <= cause_score || set_score;
         end
 
-        // A rejoin after 1,024 or more clean crossings skips joining, because its S_l is already
-        // past the joining span, and a run past 32,768 would defeat the signed age test.
+        // Joining is kept until S_l is 1,024 crossings old, well past the ring's reach, because an
+        // accept after the first one can still name a window that starts before S_l. A rejoin
+        // after 1,024 or more clean crossings skips joining, and a run past 32,768 would defeat
+        // the signed age test.
         if (enable_rise) begin
           joining <= 1'b1;
           clean_since <= xing_i + 1'b1 - SCH_XING_W'(ctrl_q.delay);
         end else if (rejoin) begin
           joining <= clean_next < JoinSpan;
           clean_since <= run_start_next;
-        end else if (join_done_i || join_expired) begin
+        end else if (join_expired) begin
           joining <= 1'b0;
         end
       end
@@ -375,5 +393,18 @@ module sch_link_ingress
 
   // the delay moves only with its write pulse, which restarts the clean run
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(ctrl_i.delay) |-> delay_write_i);
+
+  // a close scores with the health fields from before its strobe's cycle
+  logic [HealthW-1:0] health_ctrl;
+  logic [HealthW-1:0] health_used;
+  assign health_ctrl = {ctrl_i.error_weight, ctrl_i.error_limit, ctrl_i.stuck_limit};
+  assign health_used = {error_weight_q, error_limit_q, stuck_limit_q};
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close |-> health_used == $past(
+      health_ctrl, 2
+  ));
+
+  // joining ends only by age, once no window before S_l can be read
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   joining && ctrl_q.enable && !join_expired && !rejoin |=> joining);
 
 endmodule

@@ -63,11 +63,11 @@ module sch_top
   logic xing_tick;
   logic [SCH_XING_W-1:0] xing;
   logic [SCH_BCID_W-1:0] xing_bcid;
-  logic [Links-1:0] join_done;
 
   // accept queue
   sch_accept_t [SCH_ACCEPT_DEPTH-1:0] queue_entry;
   logic [SCH_ACCEPT_DEPTH-1:0] queue_expired;
+  logic [SCH_ACCEPT_DEPTH-1:0][SCH_DELAY_W:0] queue_split;
   logic [SCH_QPTR_W-1:0] queue_wr_ptr;
   logic [Links-1:0][SCH_QPTR_W-1:0] builder_ptr;
 
@@ -204,9 +204,9 @@ module sch_top
       .xing_tick_o    (xing_tick),
       .xing_o         (xing),
       .xing_bcid_o    (xing_bcid),
-      .join_done_o    (join_done),
       .queue_entry_o  (queue_entry),
       .queue_expired_o(queue_expired),
+      .queue_split_o  (queue_split),
       .queue_wr_ptr_o (queue_wr_ptr),
       .busy_o         (busy_o),
       .status_o       (sync_status),
@@ -248,7 +248,6 @@ module sch_top
         .ctrl_i        (link_ctrl[l]),
         .delay_commit_i(delay_commit[l]),
         .delay_write_i (delay_write[l]),
-        .join_done_i   (join_done[l]),
         .state_o       (link_state[l]),
         .health_o      (link_health[l]),
         .errored_o     (link_errored[l]),
@@ -272,6 +271,8 @@ module sch_top
         .rst_ni         (rst_n),
         .queue_entry_i  (queue_entry),
         .queue_expired_i(queue_expired),
+        .queue_split_i  (queue_split),
+        .delay_i        (link_ctrl[l].delay),
         .queue_wr_ptr_i (queue_wr_ptr),
         .rd_ptr_o       (builder_ptr[l]),
         .written_xing_i (written_xing[l]),

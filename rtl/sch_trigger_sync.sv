@@ -33,11 +33,11 @@ module sch_trigger_sync
     output logic xing_tick_o,
     output logic [SCH_XING_W-1:0] xing_o,
     output logic [SCH_BCID_W-1:0] xing_bcid_o,
-    output logic [Links-1:0] join_done_o,
 
     // accept queue
     output accept_t [SCH_ACCEPT_DEPTH-1:0] queue_entry_o,
     output logic [SCH_ACCEPT_DEPTH-1:0] queue_expired_o,
+    output logic [SCH_ACCEPT_DEPTH-1:0][SCH_DELAY_W:0] queue_split_o,
     output logic [SCH_QPTR_W-1:0] queue_wr_ptr_o,
 
     // busy, status and counters
@@ -49,7 +49,6 @@ module sch_trigger_sync
   localparam int unsigned GapW = 4;
   localparam logic [GapW-1:0] StrobePeriod = GapW'(8);
   localparam int unsigned GuardW = $clog2(SCH_RING_DEPTH);
-  localparam int unsigned JoinHistory = 3;
   localparam int unsigned LevelW = $clog2(SCH_ACCEPT_DEPTH + 1);
   localparam int unsigned PopW = $clog2(SCH_MAX_LINKS + 1);
   localparam int unsigned CommitW = $clog2(SCH_MAX_PIPES + 1);
@@ -124,11 +123,7 @@ module sch_trigger_sync
   logic [SCH_XING_W-1:0] admit_guard_xing;
   logic [SCH_XING_W-1:0] guard_delta;
   logic [Links-1:0][SCH_XING_W-1:0] since_delta;
-  logic [Links-1:0] joined_recently;
-  logic [Links-1:0] admit_joining;
   logic [Links-1:0] admit_live;
-  logic [Links-1:0] join_now;
-  logic [JoinHistory-1:0][Links-1:0] join_history;
   accept_t push_entry;
 
   // stages 4 and 5, bank counts
@@ -330,26 +325,15 @@ module sch_trigger_sync
   end
 
   // stage 3, live mask
-
-  // A cleared joining bit reaches the stage 1 sample only three cycles after the entry that
-  // joined the link, so the joins of the last three cycles are masked here.
-  always_comb begin
-    joined_recently = '0;
-    for (int h = 0; h < JoinHistory; h++) begin
-      joined_recently = joined_recently | join_history[h];
-    end
-  end
-
   always_comb begin
     for (int l = 0; l < Links; l++) begin
       since_delta[l] = admit_entry.start - admit_state[l].clean_since;
-      admit_joining[l] = admit_state[l].joining && !joined_recently[l];
-      admit_live[l] = admit_state[l].active && (!admit_joining[l] || !since_delta[l][SCH_XING_W-1]);
+      admit_live[l] = admit_state[l].active &&
+                      (!admit_state[l].joining || !since_delta[l][SCH_XING_W-1]);
     end
   end
 
   assign guard_delta = admit_entry.start - admit_guard_xing;
-  assign join_now = admit_valid ? (admit_live & admit_joining) : '0;
 
   always_comb begin
     push_entry = admit_entry;
@@ -357,17 +341,10 @@ module sch_trigger_sync
     push_entry.strobe_error = admit_guard && guard_delta[SCH_XING_W-1];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      join_history <= '0;
-    end else begin
-      join_history <= {join_history[JoinHistory-2:0], join_now};
-    end
-  end
-
-  assign join_done_o = join_history[0];
-
   // accept queue
+
+  // The queue marks entries queued before an irregular strobe, including accepts that are still
+  // in stages 2 and 3 when it comes.
   sch_accept_queue #(
       .CFG(CFG),
       .accept_t(accept_t)
@@ -378,9 +355,12 @@ module sch_trigger_sync
       .push_i       (admit_valid),
       .push_entry_i (push_entry),
       .xing_i       (xing_o),
+      .strike_i     (strobe_irregular),
+      .strike_xing_i(xing_o),
       .builder_ptr_i(builder_ptr_i),
       .entry_o      (queue_entry_o),
       .expired_o    (queue_expired_o),
+      .split_o      (queue_split_o),
       .head_o       (queue_wr_ptr_o),
       .level_o      (queue_level),
       .full_o       (queue_full)
@@ -516,5 +496,12 @@ module sch_trigger_sync
   // an accept never takes an idle bank
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accept_queued |-> !bank_idle[active_bank ^ swap_now]);
+
+  // a joining link is never live for a window that starts before its clean-since crossing
+  for (genvar l = 0; l < Links; l++) begin : g_join_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     admit_valid && admit_state[l].joining && since_delta[l][SCH_XING_W-1] |->
+                     !push_entry.live[l]);
+  end
 
 endmodule

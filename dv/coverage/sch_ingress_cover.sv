@@ -14,8 +14,7 @@ module sch_ingress_cover
     input logic set_score,
     input logic rejoin,
     input logic joining,
-    input logic join_expired,
-    input logic join_done_i
+    input logic join_expired
 );
 
   second_frame_in_crossing :
@@ -31,8 +30,7 @@ module sch_ingress_cover
   rejoin_after_clean_run :
   cover property (@(posedge clk_i) disable iff (!rst_ni) enabled && rejoin);
   joining_ends_by_age :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  enabled && joining && join_expired && !join_done_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) enabled && joining && join_expired);
 
 endmodule
 

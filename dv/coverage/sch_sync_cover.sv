@@ -16,12 +16,20 @@ module sch_sync_cover
     input logic strobe_irregular,
     input logic admit_valid,
     input sch_accept_t push_entry,
-    input logic [Links-1:0] join_now,
+    input sch_link_state_t [Links-1:0] admit_state,
+    input logic [Links-1:0] admit_live,
     input logic queue_busy
 );
 
   logic previous_valid;
   logic [SCH_XING_W-1:0] previous_start;
+  logic [Links-1:0] joining_links;
+
+  always_comb begin
+    for (int l = 0; l < Links; l++) begin
+      joining_links[l] = admit_state[l].active && admit_state[l].joining;
+    end
+  end
 
   // window start of the previous event
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -51,8 +59,12 @@ module sch_sync_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni) strobe_irregular);
   window_before_irregular_strobe :
   cover property (@(posedge clk_i) disable iff (!rst_ni) admit_valid && push_entry.strobe_error);
-  link_joins :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) join_now != '0);
+  joining_link_left_out :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  admit_valid && |(joining_links & ~admit_live));
+  joining_link_live :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  admit_valid && |(joining_links & admit_live));
 
 endmodule
 

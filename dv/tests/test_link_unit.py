@@ -23,6 +23,9 @@ ORBIT = 3564
 # a short orbit wraps the bcid many times in one run
 SHORT_ORBIT = 600
 
+# no arrival delay reaches this split delay
+SPLIT_NONE = 16
+
 # packed structs of sch_pkg, most significant field first
 LINK_CTRL = [
     ("enable", 1),
@@ -277,7 +280,6 @@ class IngressBench:
             "ctrl_i": pack(LINK_CTRL, self.ctrl),
             "delay_commit_i": 0,
             "delay_write_i": 0,
-            "join_done_i": 0,
             "ring_req_i": 0,
         }
 
@@ -341,7 +343,7 @@ class IngressBench:
             return self.model.written % RING_DEPTH
         return self.rng.choice(slots)
 
-    async def crossing(self, profile, change=None, delay_write=False, join_done=False):
+    async def crossing(self, profile, change=None, delay_write=False):
         dut = self.dut
         frames = self.make_frames(profile)
         phases = sorted(self.rng.sample(range(PERIOD), len(frames)))
@@ -350,7 +352,6 @@ class IngressBench:
             dut.frame_valid_i.value = 0
             dut.xing_tick_i.value = 0
             dut.delay_write_i.value = 0
-            dut.join_done_i.value = 0
             dut.ring_req_i.value = 0
             refused = False
 
@@ -386,9 +387,6 @@ class IngressBench:
                     dut.ctrl_i.value = pack(LINK_CTRL, self.ctrl)
                     dut.delay_write_i.value = int(delay_write)
                     self.model.control(self.ctrl, self.xing, delay_write)
-                if join_done:
-                    dut.join_done_i.value = 1
-                    self.model.joining = False
 
             await RisingEdge(dut.clk_i)
             await ReadOnly()
@@ -424,11 +422,11 @@ async def ingress_health(dut):
     await bench.crossings(30, NOISY)
     assert bench.errored_pulses == 0
 
-    # enable, run with light errors
+    # enable, run with light errors, and joining holds until S is 1,024 crossings old
     await bench.crossings(1, NOISY, change={"enable": 1})
     assert bench.model.joining
-    await bench.crossings(300, NOISY, join_done=True)
-    assert not bench.model.joining
+    await bench.crossings(300, NOISY)
+    assert bench.model.joining
 
     # error flood, quarantine by score, then rejoin after a clean run
     await bench.crossings(30, BAD)
@@ -494,8 +492,11 @@ class SyncModel:
         self.armed = False
         self.bank = 0
         self.lost_pending = False
-        self.joined = [None] * links
         self.entries = []
+        self.recent = []
+        self.late_marks = 0
+        self.split = {}
+        self.marked_at = {}
         self.counts = {"accept": 0, "accept_lost": 0, "evid_mismatch": 0, "timing_error": 0}
 
     def strobe(self, cycle, bcid, evid, orbit):
@@ -504,12 +505,24 @@ class SyncModel:
             if cycle - last_cycle != PERIOD or bcid != (last_bcid + 1) % orbit:
                 self.counts["timing_error"] += 1
                 self.guard = (self.xing + 1) % XING_MOD
+                # accepts queued before it: a link with delay D writes the rows from the strobe's
+                # crossing less D on from later frames
+                for entry in self.recent:
+                    gap = signed16(self.guard - (entry["start"] + entry["window"] - 1))
+                    split = min(max(gap, 0), SPLIT_NONE)
+                    if split < self.split_of(entry):
+                        self.split[id(entry)] = split
+                        self.marked_at[id(entry)] = cycle
+                        self.late_marks += 1
         self.last_strobe = (cycle, bcid)
         self.xing = (self.xing + 1) % XING_MOD
         self.bcid = bcid
         self.announced = evid
 
-    def accept(self, bcid, evid, gctrl, states, full, join_set):
+    def split_of(self, entry):
+        return self.split.get(id(entry), SPLIT_NONE)
+
+    def accept(self, bcid, evid, gctrl, states, full):
         if not gctrl["enable"]:
             return
         if full:
@@ -525,14 +538,9 @@ class SyncModel:
         offset = offset - 256 if offset >= 128 else offset
         start = (crossing + offset) % XING_MOD
         live = 0
-        joins = 0
         for link, state in enumerate(states):
-            joining = state["joining"] and self.joined[link] != join_set[link]
-            if state["active"] and (not joining or signed16(start - state["clean_since"]) >= 0):
+            if state["active"] and (not state["joining"] or signed16(start - state["clean_since"]) >= 0):
                 live |= 1 << link
-                if joining:
-                    joins |= 1 << link
-                    self.joined[link] = join_set[link]
         guard = self.guard is not None and signed16(self.xing - self.guard) < GUARD_SPAN
         entry = {
             "evid": evid,
@@ -549,7 +557,8 @@ class SyncModel:
         self.lost_pending = False
         self.counts["accept"] += 1
         self.counts["evid_mismatch"] += entry["evid_jump"]
-        self.entries.append((entry, joins))
+        self.entries.append(entry)
+        self.recent = self.recent[-(PTR_MOD - 1) :] + [entry]
 
 
 class SyncBench:
@@ -574,8 +583,6 @@ class SyncBench:
         }
         self.gctrl_history = [dict(self.gctrl)] * 2
         self.states = [{"active": 0, "joining": 0, "clean_since": 0} for _ in range(self.links)]
-        self.join_set = [0] * self.links
-        self.clear_at = {}
         self.link_busy = 0
         self.builder = [0] * self.links
         self.stalled = set()
@@ -591,8 +598,7 @@ class SyncBench:
         self.pending_accept = None
         self.pushed = []
         self.push_cycles = [0]
-        self.join_pulses = []
-        self.expected_joins = []
+        self.deferred = []
         self.bank_count = [0, 0]
         self.outstanding = [[], []]
         self.commit_cycles = [0]
@@ -653,10 +659,7 @@ class SyncBench:
             self.arm_cycles.append(cycle)
             self.arm_pending = False
 
-        # link state, with joining cleared as the ingress would after join_done
-        for link in range(self.links):
-            if self.clear_at.get(link) == cycle:
-                self.states[link]["joining"] = 0
+        # link state, whose joining bit only the ingress clears
         dut.link_state_i.value = pack_array(LINK_STATE, self.states)
         dut.link_busy_i.value = self.link_busy
 
@@ -738,7 +741,7 @@ class SyncBench:
             full = self.level >= QUEUE_DEPTH
             self.level += int(not full)
         states = [dict(state) for state in self.states]
-        self.model.accept(bcid, evid, gctrl, states, full, self.join_set)
+        self.model.accept(bcid, evid, gctrl, states, full)
 
     def check(self, strobe_now):
         dut = self.dut
@@ -753,27 +756,29 @@ class SyncBench:
         # queue writes
         head = read(dut.queue_wr_ptr_o)
         entries = unpack_array(ACCEPT, read(dut.queue_entry_o), QUEUE_DEPTH)
+        splits = [read(dut.queue_split_o) >> (5 * index) & 0x1F for index in range(QUEUE_DEPTH)]
+        for ptr, entry in self.deferred:
+            split = splits[ptr % QUEUE_DEPTH]
+            assert split == model.split_of(entry), f"cycle {cycle}: entry {ptr} split delay {split}"
+        self.deferred = []
         while self.head != head:
             assert model.entries, f"cycle {cycle}: entry written without an accept"
-            expected, joins = model.entries.pop(0)
+            expected = model.entries.pop(0)
             got = entries[self.head % QUEUE_DEPTH]
             assert got == expected, f"cycle {cycle}: entry {got} != {expected}"
+
+            # an entry written at the edge before an irregular strobe's tick is split one cycle later
+            split = splits[self.head % QUEUE_DEPTH]
+            if model.marked_at.get(id(expected)) == cycle - 1:
+                self.deferred.append((self.head, expected))
+            else:
+                assert split == model.split_of(expected), f"cycle {cycle}: entry {self.head} split delay {split}"
             self.pushed.append((self.head, expected))
             self.push_cycles.append(cycle)
-            if joins:
-                self.expected_joins.append(joins)
             live = bin(expected["live"]).count("1")
             self.bank_count[expected["bank"]] += live
             self.outstanding[expected["bank"]] += [cycle] * live
             self.head = (self.head + 1) % PTR_MOD
-
-        # joins, fed back to the link state in the next cycle
-        joins = read(dut.join_done_o)
-        if joins:
-            self.join_pulses.append(joins)
-            for link in range(self.links):
-                if joins >> link & 1:
-                    self.clear_at[link] = cycle + 1
 
         # counter pulses
         for name, value in unpack(GLOBAL_COUNT, read(dut.count_o)).items():
@@ -821,13 +826,15 @@ class SyncBench:
         assert read(dut.busy_o) == int(busy)
         assert status["queue_busy"] == int(status["queue_level"] >= self.gctrl["queue_busy_level"])
 
-        # expired bits of entries that some builder has not passed
+        # expired bits and split delays of entries that some builder has not passed
         expired = read(dut.queue_expired_o)
         waiting = max((self.head - ptr) % PTR_MOD for ptr in self.builder)
         for ptr, entry in self.pushed[len(self.pushed) - waiting :]:
             age = signed16(model.xing - entry["start"])
             bit = expired >> (ptr % QUEUE_DEPTH) & 1
             assert bit == int(age > REACH), f"entry {ptr} age {age}"
+            split = splits[ptr % QUEUE_DEPTH]
+            assert split == model.split_of(entry), f"entry {ptr} split delay {split}"
             self.expired_checks += 1
 
     async def run(self, cycles, **kwargs):
@@ -873,7 +880,6 @@ async def sync_accepts(dut):
             if link % 5 == 1:
                 bench.states[link]["joining"] = 1
                 bench.states[link]["clean_since"] = (model.xing + 1) % XING_MOD
-                bench.join_set[link] += 1
 
     bench.change(rejoin)
     await bench.run(1500, accept_rate=0.12)
@@ -885,7 +891,6 @@ async def sync_accepts(dut):
                 bench.states[link]["joining"] = 1
                 since = model.xing - bench.rng.randrange(12)
                 bench.states[link]["clean_since"] = since % XING_MOD
-                bench.join_set[link] += 1
 
     for _ in range(40):
         bench.change(join_round)
@@ -905,6 +910,13 @@ async def sync_accepts(dut):
     await bench.run(200, accept_rate=0.1)
     await bench.run(9, irregular="bcid", accept_rate=0.1)
     await bench.run(600, accept_rate=0.05)
+
+    # irregular strobes meet queued accepts whose windows are not yet written
+    for round_index in range(24):
+        await bench.run(10, accept_rate=0.4)
+        await bench.run(9, irregular="early" if round_index % 2 else "bcid", accept_rate=0.4)
+        await bench.run(40, accept_rate=0.02)
+    assert model.late_marks > 0
 
     # windows reaching back before the irregular strobe, up to the end of its guard
     while signed16(model.xing - model.guard) < GUARD_SPAN - 12:
@@ -941,15 +953,14 @@ async def sync_accepts(dut):
     await bench.run(20)
 
     assert bench.counts == model.counts, f"{bench.counts} != {model.counts}"
-    assert bench.join_pulses == bench.expected_joins
     assert any(entry["strobe_error"] for _, entry in bench.pushed)
     assert any(entry["accepts_lost"] for _, entry in bench.pushed)
     assert bench.bank_count == [0, 0]
     assert bench.expired_checks > 0
     dut._log.info(
-        "entries %d, joins %d, quiet checks %d, expired checks %d, counts %s",
+        "entries %d, split delays lowered %d, quiet checks %d, expired checks %d, counts %s",
         len(bench.pushed),
-        len(bench.join_pulses),
+        model.late_marks,
         bench.quiet_checks,
         bench.expired_checks,
         model.counts,

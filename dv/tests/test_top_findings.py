@@ -317,7 +317,6 @@ def test_amp_min_after_accept():
     run_findings(SMALLEST, "amp_min_after_accept", 401)
 
 
-@pytest.mark.xfail(strict=True, reason="health limits written in a strobe cycle already score the row that strobe closes")
 def test_health_write_meets_strobe():
     run_findings(SMALLEST, "health_write_meets_strobe", 403)
 
