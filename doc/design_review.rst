@@ -338,13 +338,16 @@ synchronizer, each with the test that was written from its failing case.
        the entry was marked only when it entered the queue, so all four
        fragments carry rows of two numberings with clean flags.
      - medium
-     - An irregular strobe marks every queued entry whose window ends at or
-       after its crossing R strobe-error, so the event is window-lost. Accepts
-       still in the synchronizer's stages are marked as they are pushed. The
-       specification states this reading.
+     - An irregular strobe that opens crossing R gives every queued entry
+       the smallest arrival delay D for which its window ends at or after
+       R - D, because a link with delay D writes the rows from R - D on from
+       later frames. A link whose delay reaches that value sends the event
+       window-lost and strobe-error. Accepts still in the synchronizer's
+       stages are marked as they are pushed. The specification states this
+       reading.
      - ``test_top_findings::test_strobe_lost_while_window_open``,
-       ``test_link_unit::test_trigger_sync`` (marks of waiting entries),
-       assertions in ``sch_accept_queue``
+       ``test_link_unit::test_trigger_sync`` (split delays of waiting
+       entries), assertions in ``sch_accept_queue``
    * - 29
      - Link 2 is enabled with its delay lowered from 5 to 3. The first accept
        after S includes it and cleared the joining bit, so the next accept,
