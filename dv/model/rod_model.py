@@ -84,6 +84,12 @@ DELAY_REJOIN_HOLD = 2
 # cycles that a register read may lag the event that changes it
 READ_LAG = 16
 
+# cycles that the idle state of a bank may lag a change of the enable or the arm
+IDLE_LAG = 4
+
+# strobes kept to judge the window-lost outcome of copies that met a strobe closer than the period
+FAST_STROBES_KEPT = 4096
+
 
 def sdiff16(a: int, b: int) -> int:
     return ((a - b + (XING_MOD >> 1)) % XING_MOD) - (XING_MOD >> 1)
@@ -294,6 +300,7 @@ class LinkModel:
         self.lost_windows = 0
         self.uncertain_until = -1
         self.health_changes = []
+        self.first_row = 0
 
     def clear_health(self):
         self.quarantined = False
@@ -338,9 +345,11 @@ class Event:
         self.offset = -3
         self.bank = 0
         self.coefs = {}
-        self.amp_min = 0
+        self.amp_mins = set()
         self.live = []
         self.delays = []
+        self.first_rows = []
+        self.numbering = 0
         self.queued = None
         self.evid_jump = False
         self.strobe_error = False
@@ -377,9 +386,14 @@ class RodModel:
         self.strobe_bcid = 0
         self.announced_evid = 0
         self.irregular_crossing = None
+        self.numbering = 0
         self.enable = False
         self.orbit = 3564
         self.amp_min = 8
+        self.bank_min = [{8}, {8}]
+        self.bank_min_behind = [False, False]
+        self.idle_drop = None
+        self.fast_strobes = deque(maxlen=FAST_STROBES_KEPT)
         self.link_busy_level = 10
         self.queue_busy_level = 12
         self.swap_evid = 0
@@ -437,12 +451,16 @@ class RodModel:
         edge = self.edge
         if self.started:
             irregular = edge - self.strobe_edge != STROBE_PERIOD or bcid != (self.strobe_bcid + 1) % self.orbit
+            if edge - self.strobe_edge < STROBE_PERIOD:
+                self.fast_strobes.append((edge, self.crossing + 1))
             for link in self.links:
                 self.close_interval(link)
             self.crossing += 1
             if irregular:
                 self.irregular_crossing = self.crossing
+                self.numbering += 1
                 self.timing_errors.add(edge)
+                self.mark_spanning_windows()
                 self.sticky.set(edge, self.sticky.value | 1)
         else:
             self.started = True
@@ -459,6 +477,16 @@ class RodModel:
                 link.status.set(edge, link.status_value())
             link.raw_gain_quarters += link.raw_rate
 
+    # queued windows that end at or after the irregular strobe were found in the old numbering
+    def mark_spanning_windows(self):
+        queued = set()
+        for queue in self.pending:
+            queued.update(event.number for event in queue if event.queued is not False)
+        for number in queued:
+            event = self.events[number]
+            if sdiff16(event.start + event.window - 1, self.crossing) >= 0:
+                event.strobe_error = True
+
     def close_interval(self, link: LinkModel):
         config = self.config
         crossing = self.crossing - link.delay
@@ -472,7 +500,7 @@ class RodModel:
         else:
             data = None
             status = EV_MISSING
-        link.rows[crossing] = (data, status)
+        link.rows[crossing] = (data, status, self.numbering)
         stale = crossing - 4096
         if stale in link.rows:
             del link.rows[stale]
@@ -487,7 +515,7 @@ class RodModel:
             link.score = min(link.score + link.error_weight, link.error_limit)
             link.clean_run = 0
         else:
-            link.score = max(link.score - 1, 0)
+            link.score = min(max(link.score - 1, 0), link.error_limit)
             link.clean_run = min(link.clean_run + 1, 0xFFFF)
         link.missing_run = link.missing_run + 1 if status & EV_MISSING else 0
 
@@ -548,7 +576,7 @@ class RodModel:
         event.crossing = self.crossing
         event.evid = evid
         event.bcid = bcid
-        event.amp_min = self.amp_min
+        self.follow_amp_min()
 
         distance = self.strobe_bcid - bcid
         if distance < 0:
@@ -575,10 +603,12 @@ class RodModel:
                 self.swap_armed = False
                 self.active_bank_history.set(edge, bank)
         event.bank = bank
+        event.amp_mins = set(self.bank_min[bank])
         event.window, event.offset = self.bank_window[bank]
         event.coefs = self.banks[bank]
         event.start = accepted + event.offset
 
+        event.numbering = self.numbering
         event.evid_jump = evid != self.announced_evid
         event.strobe_error = (
             self.irregular_crossing is not None
@@ -595,9 +625,7 @@ class RodModel:
             else:
                 event.live.append(live)
             event.delays.append(link.delay)
-            if live and link.joining:
-                link.joining = False
-                link.status.set(edge, link.status_value())
+            event.first_rows.append(link.first_row)
         self.events.append(event)
 
         # only queued accepts are compared
@@ -612,6 +640,7 @@ class RodModel:
             for link, live in enumerate(event.live):
                 if live is not False:
                     self.pending[link].append(event)
+        self.follow_amp_min()
 
     def record_drop(self):
         self.accepts_lost.add(self.edge)
@@ -680,6 +709,44 @@ class RodModel:
         disabled_and_drained = tri_and(not self.enable, zero[0], zero[1])
         unused = tri_and(bank != self.active_bank, not self.swap_armed, zero[bank])
         return tri_or(disabled_and_drained, unused)
+
+    # A bank takes AMP_MIN in every cycle in which it is idle. The model settles it wherever the
+    # idle state can change, and keeps every value that a bank may have taken while it is unsure.
+    def follow_amp_min(self):
+        for bank in (0, 1):
+            if not self.bank_min_behind[bank]:
+                continue
+            idle = self.bank_idle(bank)
+            if idle is False and self.idle_drop is not None:
+                edge, before = self.idle_drop
+                if self.edge - edge <= IDLE_LAG and before[bank] is not False:
+                    idle = None
+            if idle is True:
+                self.bank_min[bank] = {self.amp_min}
+                self.bank_min_behind[bank] = False
+            elif idle is None:
+                self.bank_min[bank] = self.bank_min[bank] | {self.amp_min}
+
+    # the minimums of the event that reproduce every record of the fragment, or all of them if none does
+    def settle_amp_min(self, event: Event, channel_samples: list, words: list, link: int) -> int:
+        config = self.config
+        matching = []
+        for amp_min in sorted(event.amp_mins):
+            same = True
+            for channel in range(config.channels):
+                coef = event.coefs[(link, channel)]
+                result = reconstruct(channel_samples[channel], event.window, config.sample_width, coef, amp_min)
+                expected = pack_record(result.energy, result.phase, result.quality, result.flags, channel)
+                word = words[1 + channel // 2] if 1 + channel // 2 < len(words) else 0
+                seen = (word >> (64 * (channel % 2))) & ((1 << 64) - 1)
+                if (seen ^ expected) & ~((CH_RAW_SENT | CH_RAW_DROPPED) << 4):
+                    same = False
+                    break
+            if same:
+                matching.append(amp_min)
+        if matching:
+            event.amp_mins = set(matching)
+        return matching[0] if matching else min(event.amp_mins)
 
     # fragments
     def check_fragment(self, words: list[int], edge: int) -> bool:
@@ -757,14 +824,15 @@ class RodModel:
             ok = False
 
         # records
-        results = []
         for channel in range(config.channels):
-            key = (header.link, channel)
-            coef = event.coefs.get(key)
-            if coef is None:
+            if (header.link, channel) not in event.coefs:
                 self.error(f"{name}: bank {event.bank} has no coefficients loaded for channel {channel}")
                 return False
-            results.append(reconstruct(channel_samples[channel], event.window, config.sample_width, coef, event.amp_min))
+        amp_min = self.settle_amp_min(event, channel_samples, words, header.link)
+        results = []
+        for channel in range(config.channels):
+            coef = event.coefs[(header.link, channel)]
+            results.append(reconstruct(channel_samples[channel], event.window, config.sample_width, coef, amp_min))
 
         requested = 0
         for channel, result in enumerate(results):
@@ -827,6 +895,7 @@ class RodModel:
         if dropped:
             link.raw_dropped.add(edge, popcount(dropped))
         link.events.add(edge)
+        self.follow_amp_min()
         return ok
 
     def match_event(self, header: Header):
@@ -905,6 +974,10 @@ class RodModel:
         if self.prompt_read and not must:
             ready = max(event.crossing, event.start + event.window + event.delays[link])
             may = may and ready + 4 - event.start > RING_REACH
+
+        # a strobe closer than the period after the accept and the last row's strobe leaves it open
+        last_row_strobe = event.start + event.window + event.delays[link]
+        may = may or any(edge >= event.edge and crossing >= last_row_strobe for edge, crossing in self.fast_strobes)
         return may, must
 
     def window_samples(self, event: Event, link_index: int, lost: bool):
@@ -923,8 +996,18 @@ class RodModel:
                 else:
                     self.error(f"link {link_index} {event.describe()}: row of crossing {crossing} is unknown to the model")
                 return None
-            data, status = row
+            data, status, numbering = row
             flags |= status
+            if numbering != event.numbering:
+                self.error(
+                    f"link {link_index} {event.describe()}: row {crossing} was written across an irregular strobe "
+                    f"from the accept, and the window is not lost"
+                )
+            if crossing < event.first_rows[link_index]:
+                self.error(
+                    f"link {link_index} {event.describe()}: the window reaches row {crossing}, written before the "
+                    f"link's enable or delay change (first row {event.first_rows[link_index]})"
+                )
             for channel in range(config.channels):
                 if data is None:
                     samples[channel].append(0)
@@ -1066,6 +1149,9 @@ class RodModel:
         if link is not None:
             self.write_link(self.links[link], offset, data)
             return
+        if offset in (REG_CTRL, REG_SWAP_CTRL):
+            self.follow_amp_min()
+            self.idle_drop = (edge, [self.bank_idle(bank) for bank in (0, 1)])
         if offset == REG_CTRL:
             enable = bool(data & 1)
             self.enable = enable
@@ -1075,6 +1161,7 @@ class RodModel:
             self.orbit = data & 0xFFF
         elif offset == REG_AMP_MIN:
             self.amp_min = data & 0xFFFF
+            self.bank_min_behind = [True, True]
         elif offset == REG_BUSY_LEVEL:
             self.link_busy_level = data & 0xF
             self.queue_busy_level = (data >> 8) & 0x1F
@@ -1094,6 +1181,7 @@ class RodModel:
             word = (offset - REG_STAGING) // 4
             self.staging[word] = data
             self.staging_known[word] = True
+        self.follow_amp_min()
 
     def coef_command(self, data: int):
         bank = (data >> 4) & 1
@@ -1127,12 +1215,14 @@ class RodModel:
             delay = (data >> 8) & 0xF
             if delay != link.delay:
                 link.clean_run = 0
+                link.first_row = self.crossing - delay
             link.delay = delay
             link.auto_rejoin = bool(data & 4)
             if enable and not link.enable:
                 link.clear_health()
                 link.joining = True
                 link.clean_since = self.crossing + 1 - delay
+                link.first_row = link.clean_since
             elif not enable:
                 link.clear_health()
             link.enable = enable

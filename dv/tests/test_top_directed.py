@@ -47,7 +47,7 @@ async def oldest_ring_entry(dut):
     bench = Bench(dut, Scenario(seed=7, crossings=2200, prompt_read=True))
     await bench.bring_up()
 
-    # an ordinary accept ends every link's joining, after which any window start is allowed
+    # every window starts after the links' clean-since crossings, so the links are live while still joining
     timing = bench.timing
     crossing = bench.plan_from()
     timing.request(crossing)

@@ -88,7 +88,7 @@ def record_flags(words: list, channel: int) -> int:
 
 @cocotb.test()
 async def amp_min_after_accept(dut):
-    """AMP_MIN is raised while events accepted before the write still wait for the pipeline."""
+    """AMP_MIN is raised while events accepted before the write still wait for the pipeline, and more accepts follow."""
     scenario = Scenario(seed=401, crossings=900, window=(5, 5), random_channels=0, out_of_time=0.0)
     bench = FragmentBench(dut, scenario)
     await bench.bring_up()
@@ -110,17 +110,19 @@ async def amp_min_after_accept(dut):
     await bench.run_until_crossing(first + 220)
     await bench.drain()
 
-    # accepts before the write see the old minimum, so their large pulses keep a valid phase
-    old_rule = [event for event in model.events if event.queued and event.edge < write_edge - 1]
+    # the write reaches only the idle bank 1, so every event of bank 0 keeps the minimum of 8 that
+    # the bank took at the enable, and the large pulses keep a valid phase before and after the write
+    events = [event for event in model.events if event.queued]
+    before = sum(1 for event in events if event.edge < write_edge - 1)
     invalid = 0
-    for event in old_rule:
+    for event in events:
         for _, words in bench.fragments_of(event).values():
             for channel in range(bench.config.channels):
                 invalid += bool(record_flags(words, channel) & FLAG_PHASE_INVALID)
-    if len(old_rule) < accepts:
-        bench.error(f"{len(old_rule)} events accepted before the write, the test plans {accepts}")
+    if before < accepts or len(events) <= before:
+        bench.error(f"{before} events accepted before the write and {len(events) - before} after it, the test plans {accepts} before")
     if invalid:
-        bench.error(f"{invalid} records of events accepted before the AMP_MIN write are phase-invalid")
+        bench.error(f"{invalid} records of events of bank 0 are phase-invalid after an AMP_MIN write that only bank 1 takes")
     bench.finish(minimum_fragments=bench.config.links * accepts)
 
 
@@ -270,7 +272,7 @@ async def older_window_after_join(dut):
     write_edge = bench.edge
     since = timing.crossing + 1 - delays[link]
 
-    # the first accept starts after S and clears joining, the second starts four crossings before S
+    # the first accept starts after S and includes the link, the second starts four crossings before S
     now = timing.crossing
     for crossing in range(now, now + 40):
         timing.requests.pop(crossing, None)

@@ -365,7 +365,7 @@ async def quarantine_and_rejoin(dut):
         return clean_since[link] + scenario.rejoin_count + delays[link]
 
     # accepts just after each rejoin, whose windows start around the clean-since crossing in increasing order, then
-    # one well before it, which is live because the first included accept has cleared the joining bit
+    # one well before it, which is not live because the joining bit holds for 1,024 crossings
     shifts = (-3, -2, -1, 0, 1, 2, -6)
     directed = {}
     for link, since in clean_since.items():
@@ -441,7 +441,7 @@ async def quarantine_and_rejoin(dut):
             continue
         link, shift = directed.pop(event.crossing)
         has = link in bench.fragments_of(event)
-        if has != (shift >= 0 or shift == shifts[-1]):
+        if has != (shift >= 0):
             bench.error(f"{event.describe()} starts {shift} crossings from S: link {link} fragment {has}")
     if directed:
         bench.error(f"directed accepts of crossings {sorted(directed)} were not queued")
@@ -532,8 +532,8 @@ async def rejoin_live_past_wrap(dut):
     bench.links.faults[forced] = LinkFaults(erroring=[burst])
     bench.links.faults[dead_link] = LinkFaults(dead=[dead])
 
-    # the first accept that includes the forced link clears its joining bit, and no accept comes for 1,024 crossings
-    # after the other link's clean-since crossing, which clears its own
+    # the joining bits clear 1,024 crossings after each link's clean-since crossing, whatever the accepts, and no
+    # accept comes in that span after the other link's clean-since crossing
     timing.request(first + 130)
     crossing = dead[1] + 1100
     while crossing < first + span:
@@ -549,7 +549,7 @@ async def rejoin_live_past_wrap(dut):
     await run_to(bench, first + 40)
     await bench.write(link_register(forced, REG_LINK_CTRL), 0x5 | (delays[forced] << 8))
     await run_to(bench, first + 200)
-    await status_is(forced, STATUS_ACTIVE, "after the first accept that includes it")
+    await status_is(forced, STATUS_ACTIVE | STATUS_JOINING, "after the first accept that includes it")
     await run_to(bench, dead[1] + 600)
     await status_is(dead_link, STATUS_ACTIVE | STATUS_JOINING, "after its rejoin")
     await run_to(bench, dead[1] + 1050)

@@ -1,14 +1,19 @@
-from model.filter_model import Coef
+from model.filter_model import FLAG_PHASE_INVALID, Coef
 from model.rod_model import (
     EV_EVID_JUMP,
     EV_MISSING,
     EV_RAW_DROPPED,
+    EV_STROBE_ERROR,
     EV_WINDOW_LOST,
+    IDLE_LAG,
     LINK_BASE,
+    REG_AMP_MIN,
     REG_BANK_WINDOW,
     REG_COEF_CMD,
     REG_CTRL,
     REG_LINK_CTRL,
+    REG_LINK_HEALTH,
+    REG_LINK_STATUS,
     REG_STAGING,
     REG_SWAP_CTRL,
     REG_SWAP_EVID,
@@ -115,13 +120,14 @@ def ramp_samples(link, crossing):
     return [RAMP[crossing % 5] + 10 * link + channel for channel in range(6)]
 
 
-def started_driver():
+def started_driver(delay=0):
     driver = Driver()
     driver.write(REG_BANK_WINDOW[0], 5 | (0xFE << 8))
     driver.write(REG_BANK_WINDOW[1], 5 | (0xFE << 8))
     load_all(driver, unit_coef())
     for link in range(4):
-        assert driver.write(LINK_BASE + 0x40 * link + REG_LINK_CTRL, 0x5) is False
+        assert driver.write(LINK_BASE + 0x40 * link + REG_LINK_CTRL, 0x5 | (delay << 8)) is False
+        driver.delays[link] = delay
     assert driver.write(REG_CTRL, 1) is False
     return driver
 
@@ -265,12 +271,23 @@ def test_joining_and_live_mask():
     driver.crossing_step(accept=(driver.bcid_of(27), driver.evid))
     assert model.events[-1].live == [True, True, False, True]
     assert model.links[2].joining
-    # a window from 29 makes it live and ends the joining
+    # a window from 29 makes it live, and the joining bit stays set
     driver.crossing_step(accept=(driver.bcid_of(31), driver.evid + 1))
     assert model.events[-1].live == [True, True, True, True]
-    assert not model.links[2].joining
+    assert model.links[2].joining
+
+    # a later accept whose window starts before S again leaves the link out
+    driver.crossing_step(accept=(driver.bcid_of(29), driver.evid + 2))
+    assert model.events[-1].live == [True, True, False, True]
     # the delay of an active link cannot change
     assert driver.write(LINK_BASE + 0x80 + REG_LINK_CTRL, 0x305) is True
+
+    # the joining bit clears when K - S reaches 1,024
+    while driver.crossing + 1 - 28 < 1024:
+        driver.crossing_step()
+        assert model.links[2].joining
+    driver.crossing_step()
+    assert not model.links[2].joining
 
 
 def test_quarantine_and_rejoin():
@@ -384,3 +401,234 @@ def test_delay_write_waits_for_the_builder():
     assert write_between_strobes(driver, LINK_BASE + 0x80 + REG_LINK_CTRL, 0x4) is False
     assert write_between_strobes(driver, LINK_BASE + 0x80 + REG_LINK_CTRL, 0x304) is True
     assert not model.errors
+
+
+def test_lowered_limit_clamps_the_score():
+    driver = started_driver()
+    model = driver.model
+    link = model.links[1]
+    for _ in range(5):
+        driver.crossing_step()
+    for _ in range(5):
+        driver.crossing_step(skip_frames=(1,))
+    driver.crossing_step()
+    assert link.score == 5 * 16 and not link.quarantined
+
+    # the clamp acts on a clean crossing too, so the score shows the new limit
+    assert write_between_strobes(driver, LINK_BASE + 0x40 + REG_LINK_HEALTH, 16 | (50 << 16)) is False
+    driver.crossing_step()
+    assert link.quarantined and link.cause_score and link.score == 50
+    values, mask = model.predict_read(LINK_BASE + 0x40 + REG_LINK_STATUS)
+    assert (50 << 16) | 0x46 in {value & mask for value in values}
+
+
+def test_enable_before_a_strobe():
+    driver = started_driver()
+    model = driver.model
+    for link in (2, 3):
+        assert driver.write(LINK_BASE + 0x40 * link + REG_LINK_CTRL, 0x4) is False
+    for _ in range(20):
+        driver.crossing_step()
+
+    # S is the first crossing whose interval starts after the write, also when a strobe follows at once
+    assert write_between_strobes(driver, LINK_BASE + 0x80 + REG_LINK_CTRL, 0x205) is False
+    since = driver.crossing + 1 - 2
+    driver.crossing_step()
+    assert model.links[2].clean_since == model.links[2].first_row == since
+    for _ in range(3):
+        driver.crossing_step()
+    driver.write(LINK_BASE + 0xC0 + REG_LINK_CTRL, 0x305)
+    driver.edge -= 2
+    since = driver.crossing + 1 - 3
+    driver.crossing_step()
+    assert model.links[3].clean_since == model.links[3].first_row == since
+    assert not model.errors
+
+
+def bank_fragment(link, evid, bcid, window, bank, phase_invalid=False):
+    words = unit_fragment(link, evid, bcid, window)
+    words[0] |= bank << 107
+    if phase_invalid:
+        for index in range(1, 4):
+            words[index] |= (FLAG_PHASE_INVALID << 4) | (FLAG_PHASE_INVALID << 68)
+    return words
+
+
+def test_amp_min_is_taken_by_the_idle_bank():
+    driver = started_driver()
+    model = driver.model
+    for _ in range(40):
+        driver.crossing_step(ramp_samples)
+
+    # bank 0 took the reset value at the enable, and bank 1 is idle, so it takes the write
+    assert write_between_strobes(driver, REG_AMP_MIN, 0xFFFF) is False
+    assert model.bank_min == [{8}, {0xFFFF}]
+    assert model.predict_read(REG_AMP_MIN) == ({0xFFFF}, 0xFFFFFFFF)
+    target = driver.crossing
+    first_evid = driver.evid
+    driver.crossing_step(ramp_samples, accept=(driver.bcid_of(target), first_evid))
+    assert model.events[-1].bank == 0 and model.events[-1].amp_mins == {8}
+
+    # from the swap on the events are of bank 1 and every phase is invalid
+    driver.evid += 1
+    assert write_between_strobes(driver, REG_SWAP_EVID, driver.evid) is False
+    assert write_between_strobes(driver, REG_SWAP_CTRL, 1) is False
+    driver.crossing_step(ramp_samples, accept=(driver.bcid_of(target + 1), driver.evid))
+    assert model.events[-1].bank == 1 and model.events[-1].amp_mins == {0xFFFF}
+    for _ in range(4):
+        driver.crossing_step(ramp_samples)
+
+    early = [RAMP[crossing % 5] for crossing in range(target - 2, target + 3)]
+    late = [RAMP[crossing % 5] for crossing in range(target - 1, target + 4)]
+    first_bcid = driver.bcid_of(target)
+    second_bcid = driver.bcid_of(target + 1)
+    for link in (1, 2):
+        assert model.check_fragment(bank_fragment(link, first_evid, first_bcid, early, 0), driver.edge), model.errors
+    assert model.check_fragment(bank_fragment(1, driver.evid, second_bcid, late, 1, True), driver.edge), model.errors
+    assert not model.check_fragment(bank_fragment(2, driver.evid, second_bcid, late, 1), driver.edge)
+    assert len(model.errors) == 6 and all("record" in text for text in model.errors)
+    model.errors.clear()
+
+    # the active bank keeps its minimum, and bank 0 may be idle once its fragments have completed
+    assert write_between_strobes(driver, REG_AMP_MIN, 300) is False
+    assert model.bank_min[1] == {0xFFFF} and model.bank_min_behind[1]
+    assert model.bank_min[0] == {8, 0xFFFF, 300}
+    for link in (0, 3):
+        assert model.check_fragment(bank_fragment(link, first_evid, first_bcid, early, 0), driver.edge), model.errors
+    assert model.bank_min[0] == {300}
+
+
+def test_amp_min_written_right_after_the_enable():
+    driver = Driver()
+    model = driver.model
+    assert driver.write(REG_AMP_MIN, 20) is False
+    assert driver.write(REG_CTRL, 1) is False
+
+    # the active bank may still show idle for a few cycles after the enable
+    driver.edge += 1
+    assert driver.write(REG_AMP_MIN, 30) is False
+    assert model.bank_min == [{20, 30}, {30}]
+    driver.edge += IDLE_LAG + 2
+    model.edge = driver.edge
+    assert driver.write(REG_AMP_MIN, 40) is False
+    assert model.bank_min == [{20, 30}, {40}]
+
+
+def fast_strobe(driver):
+    # a strobe three cycles after the previous one, with the next BCID
+    driver.crossing += 1
+    driver.edge -= 5
+    driver.model.step(driver.edge, 1, driver.bcid_of(driver.crossing), driver.evid, 0, 0, 0, [])
+    driver.edge += 1
+
+
+def test_fast_strobes_leave_the_window_lost_open():
+    driver = started_driver()
+    model = driver.model
+    for _ in range(100):
+        driver.crossing_step(ramp_samples)
+
+    # a window 60 crossings back is read as soon as the accept is queued
+    driver.crossing_step(ramp_samples, accept=(driver.bcid_of(driver.crossing - 58), driver.evid))
+    event = model.events[-1]
+    for _ in range(3):
+        driver.crossing_step(ramp_samples)
+    assert model.lost_bounds(event, 0) == (False, False)
+
+    # a strobe three cycles after the previous one, during the copy, allows either outcome
+    fast_strobe(driver)
+    for _ in range(2):
+        driver.crossing_step(ramp_samples)
+    assert model.lost_bounds(event, 0) == (True, False)
+    lost = [record(0, 0, 0, 1 | (1 << 5), channel) for channel in range(6)]
+    words = [header_word(0, 5, 6, 0, EV_WINDOW_LOST, event.evid, event.bcid, 0, 0, 0xF)]
+    words += [lost[0] | (lost[1] << 64), lost[2] | (lost[3] << 64), lost[4] | (lost[5] << 64)]
+    assert model.check_fragment(words, driver.edge), model.errors
+
+    # an event accepted after the fast strobe, with its window after it, is judged as before
+    driver.crossing_step(ramp_samples, accept=(driver.bcid_of(driver.crossing + 1), driver.evid + 1))
+    assert not model.events[-1].strobe_error
+    assert model.lost_bounds(model.events[-1], 0) == (False, False)
+
+
+def lost_strobe(driver):
+    # the strobe of the next crossing is lost, so the one after it comes 16 cycles late with BCID + 2
+    driver.bcid += 1
+    driver.edge += 8
+
+
+def window_fragment(link, evid, bcid, window, flags=0, samples=None):
+    records = []
+    stream = 0
+    for channel in range(6):
+        values = [value + 10 * link + channel for value in window] if samples is None else [0] * 5
+        quality = sum((value - values[0]) ** 2 for value in values)
+        flag_bits = 1 | FLAG_PHASE_INVALID if samples is not None else 1 << 6
+        records.append(record(16 * values[0], 0, quality, flag_bits, channel))
+        for index, value in enumerate(values):
+            stream |= value << (10 * (5 * channel + index))
+    raw_words = 0 if samples is not None else 3
+    raw_mask = 0 if samples is not None else 0x3F
+    words = [header_word(link, 5, 6, 0, flags, evid, bcid, raw_mask, raw_words, 0xF)]
+    words += [records[0] | (records[1] << 64), records[2] | (records[3] << 64), records[4] | (records[5] << 64)]
+    return words + [(stream >> (128 * word)) & ((1 << 128) - 1) for word in range(raw_words)]
+
+
+def lost_fragment(link, event):
+    return window_fragment(link, event.evid, event.bcid, None, EV_WINDOW_LOST | EV_STROBE_ERROR, samples=0)
+
+
+def test_queued_window_across_an_irregular_strobe():
+    driver = started_driver()
+    model = driver.model
+    for _ in range(40):
+        driver.crossing_step(ramp_samples)
+
+    # an accept in crossing 40 names crossing 38 (window 36 to 40), one in 41 names its own crossing
+    # (window 39 to 43), then the strobe of crossing 42 is lost
+    driver.crossing_step(ramp_samples, accept=(driver.bcid_of(38), driver.evid))
+    ending_before = model.events[-1]
+    driver.crossing_step(ramp_samples, accept=(driver.bcid_of(41), driver.evid))
+    spanning = model.events[-1]
+    assert (spanning.start, ending_before.start) == (39, 36)
+    assert not spanning.strobe_error and not ending_before.strobe_error
+    lost_strobe(driver)
+    driver.crossing_step(ramp_samples)
+    assert model.irregular_crossing == 42
+    assert spanning.strobe_error and not ending_before.strobe_error
+    assert model.lost_bounds(spanning, 0) == (True, True)
+
+    # an accept in the irregular strobe's own cycle names that crossing and is judged by its start
+    lost_strobe(driver)
+    driver.crossing_step(ramp_samples, accept=(driver.bcid_of(43), driver.evid), accept_offset=0)
+    same_cycle = model.events[-1]
+    assert model.irregular_crossing == 43 and same_cycle.start == 41 and same_cycle.strobe_error
+    for _ in range(4):
+        driver.crossing_step(ramp_samples)
+
+    # the fragments: zero samples for the marked events, the rows of 36 to 40 for the other
+    for link in range(4):
+        window = [RAMP[crossing % 5] for crossing in range(36, 41)]
+        words = window_fragment(link, driver.evid, ending_before.bcid, window)
+        assert model.check_fragment(words, driver.edge), model.errors
+        assert model.check_fragment(lost_fragment(link, spanning), driver.edge), model.errors
+        assert model.check_fragment(lost_fragment(link, same_cycle), driver.edge), model.errors
+    assert not model.errors
+
+
+def test_queued_window_across_an_irregular_strobe_with_a_delay():
+    # with delay 2 the row of crossing 40 is closed by the strobe of 43, after the strobe lost at 41,
+    # so a window that ends at 40 is not marked and reads a row written in the new numbering
+    driver = started_driver(delay=2)
+    model = driver.model
+    for _ in range(41):
+        driver.crossing_step(ramp_samples)
+    driver.crossing_step(ramp_samples, accept=(driver.bcid_of(38), driver.evid))
+    event = model.events[-1]
+    lost_strobe(driver)
+    for _ in range(6):
+        driver.crossing_step(ramp_samples)
+    assert not event.strobe_error
+    window = [RAMP[crossing % 5] for crossing in range(36, 41)]
+    model.check_fragment(window_fragment(0, driver.evid, event.bcid, window), driver.edge)
+    assert any("written across an irregular strobe" in text for text in model.errors)
