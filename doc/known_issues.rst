@@ -3,9 +3,9 @@ Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found by a test or by reading the design, with its reason. No
-feature is missing and no hang is known. The first four rows are faults found
-by reading the RTL. Three of them send rows of other crossings with clean
-flags, two after an irregular strobe and one after a link joins.
+feature is missing and no hang is known. The first two rows are faults found
+by reading the RTL. The second sends rows of other crossings with clean flags
+after strobes that come closer together than a copy.
 
 .. list-table::
    :header-rows: 1
@@ -22,15 +22,6 @@ flags, two after an irregular strobe and one after a link joins.
        the write get phase-invalid records, the uncorrected energy and other
        raw decisions, and one event can mix both minimums. The minimum has to
        travel with the event or become a bank field.
-   * - Accept queued before an irregular strobe
-       (``test_top_findings::test_strobe_lost_while_window_open``, failing,
-       marked expected to fail)
-     - The strobe-error and window-lost marking is decided when an accept
-       enters the queue. An accept whose window is not yet written when a
-       strobe is lost or added reads rows from both numberings and is sent with
-       clean flags. The specification's rule can be read either way, and the
-       model takes the narrower reading, so the specification must say which
-       holds. The test expects the wider one.
    * - Ring rows overwritten under strobes closer than a copy
        (``test_top_findings::test_fast_strobes_during_copy``, failing,
        marked expected to fail)
@@ -41,17 +32,6 @@ flags, two after an irregular strobe and one after a link joins.
        strobes one cycle apart, reads rows that crossings 512 newer have
        overwritten, and the builder's assertion on ring reads fails. The
        jet trigger processor has the same weakness in its readout ring.
-   * - Older window after a link joins
-       (``test_top_findings::test_older_window_after_join``, failing,
-       marked expected to fail)
-     - The joining bit clears at the first accept that includes the link,
-       and from then on any window includes it. An accept that names an
-       older crossing than the one that joined, through a shorter latency or
-       a more negative window offset, reads rows written before the enable or
-       under the old delay, and sends them with clean flags. This breaks the
-       rule that no window reaches rows written under two delays. Keeping the
-       clean-since check until the window can no longer reach before it
-       (512 crossings) would close it.
    * - Pipeline use with few links on two pipelines
        (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]``,
        failing, marked expected to fail)

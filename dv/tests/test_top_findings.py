@@ -323,7 +323,6 @@ def test_health_write_meets_strobe():
     run_findings(SMALLEST, "health_write_meets_strobe", 403)
 
 
-@pytest.mark.xfail(strict=True, reason="an accept queued before an irregular strobe is not marked when its window spans it")
 def test_strobe_lost_while_window_open():
     run_findings(SMALLEST, "strobe_lost_while_window_open", 405)
 
@@ -333,6 +332,5 @@ def test_fast_strobes_during_copy():
     run_findings(SMALLEST, "fast_strobes_during_copy", 407)
 
 
-@pytest.mark.xfail(strict=True, reason="joining clears at the first accept, so a later accept with an older window includes the link")
 def test_older_window_after_join():
     run_findings(SMALLEST, "older_window_after_join", 409)
