@@ -189,8 +189,9 @@ Joining
 A link joins in two ways:
 
 * When software enables it, the joining bit is set and S_l becomes K + 1 - D,
-  where K is the current crossing and D the arrival delay. That is the first
-  crossing whose row is written entirely after the enable.
+  where K is the crossing current in the cycle in which the write completes
+  (opened by a strobe in that cycle, if any) and D the arrival delay. That is
+  the first crossing whose row is written entirely after the enable.
 * When it rejoins from quarantine, the joining bit is set and S_l is the
   first crossing of the clean run that allowed the rejoin.
 
@@ -727,7 +728,7 @@ the completing cycle or earlier see the old one. In particular, a strobe
 writes and scores the row that it closes with the arrival delay, orbit length,
 error weight, error limit, stuck limit and rejoin count in force before its
 own cycle, and the clean-since crossing of an enable is counted
-from the crossing that is current in the cycle after the write completes. An
+from the crossing that is current in the cycle in which the write completes. An
 accept sees the link health and live state of the cycles before its own, and
 a strobe in the accept's cycle changes only its crossing, BCID, announced
 event ID and irregular-strobe record, so the row that the strobe closes

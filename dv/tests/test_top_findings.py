@@ -206,6 +206,47 @@ async def strobe_lost_while_window_open(dut):
 
 
 @cocotb.test()
+async def strobe_lost_after_delayed_rows(dut):
+    """A strobe is lost after an accept whose window ends one crossing before it, on links of four delays."""
+    delays = [0, 2, 1, 3]
+    scenario = Scenario(seed=411, crossings=900, window=(5, 5), delays=delays, out_of_time=0.0)
+    bench = FragmentBench(dut, scenario)
+    await bench.bring_up()
+    model = bench.model
+    timing = bench.timing
+
+    # a link with delay D writes the rows from R - D on from frames that came after the strobe of R
+    first = bench.plan_from()
+    accepted = first + 40
+    timing.request(accepted, target=accepted - 3, offset=1, force=True)
+    timing.irregular(accepted, period=2 * STROBE_PERIOD, bcid_step=2)
+    for crossing in list(range(first, accepted - 20, 6)) + list(range(accepted + 20, first + 200, 6)):
+        timing.request(crossing)
+    bench.plan_pulses()
+    await bench.run_until_crossing(first + 220)
+    await bench.drain()
+
+    both = EV_WINDOW_LOST | EV_STROBE_ERROR
+    events = [event for event in model.events if event.queued and event.crossing == accepted]
+    if len(events) != 1:
+        bench.error(f"{len(events)} events accepted in crossing {accepted}")
+    for event in events:
+        if event.start + event.window != accepted:
+            bench.error(f"{event.describe()} does not end one crossing before the irregular strobe")
+        fragments = bench.fragments_of(event)
+        if len(fragments) != bench.config.links:
+            bench.error(f"{event.describe()}: {len(fragments)} fragments")
+        for link, (header, _) in sorted(fragments.items()):
+            expected = both if delays[link] >= 2 else 0
+            if header.flags & both != expected:
+                bench.error(
+                    f"link {link} (delay {delays[link]}) {event.describe()}: flags 0x{header.flags:02x}, "
+                    f"window-lost and strobe-error expected {expected != 0}"
+                )
+    bench.finish(minimum_fragments=bench.config.links * 4)
+
+
+@cocotb.test()
 async def fast_strobes_during_copy(dut):
     """Strobes one cycle apart start right after an event at the ring's reach has read its first row."""
     scenario = Scenario(seed=407, crossings=1600, window=(5, 5), delays=[0, 0, 0, 0], out_of_time=0.0)
@@ -325,6 +366,10 @@ def test_health_write_meets_strobe():
 
 def test_strobe_lost_while_window_open():
     run_findings(SMALLEST, "strobe_lost_while_window_open", 405)
+
+
+def test_strobe_lost_after_delayed_rows():
+    run_findings(SMALLEST, "strobe_lost_after_delayed_rows", 411)
 
 
 @pytest.mark.xfail(strict=True, reason="strobes closer than the copy takes overwrite ring rows that an event has started to read")
