@@ -22,6 +22,9 @@ ID_VALUE = 0x534A5450
 # cycles within which a counter, a sticky bit or a status field follows its event
 SETTLE = 4
 
+# a cycle that never comes
+NEVER = 1 << 62
+
 # words the output can hold beyond the FIFO, in its read and output registers
 OUTPUT_SLACK = 4
 
@@ -322,6 +325,10 @@ class Entry:
     lost_maybe: bool = False
     previous: object = None
     words_before: int = 0
+    # records of the same crossing written again (after a raised alignment latency) before the
+    # entry was seen; the readout ships the record that the ring holds when it takes the entry
+    rewrites: list = field(default_factory=list)
+    expiry_event: int | None = None
 
     def describe(self) -> str:
         return f"accept {self.index} (cycle {self.cycle}, crossing {self.crossing}, BCID {self.bcid}, event ID 0x{self.evid:06x})"
@@ -370,6 +377,7 @@ class JtpModel:
         self.strobes = 0
         self.last_strobe = None
         self.last_strobe_bcid = None
+        self.short_strobes = deque(maxlen=256)
         self.announced = None
         self.first_processed = None
         self.past_first = False
@@ -405,9 +413,10 @@ class JtpModel:
         if not self.in_reset:
             self.in_flight = []
             self.rt_expected = {c: word for c, word in self.rt_expected.items() if c <= cycle}
-            for entry in self.queue:
-                if entry.seen is None:
+            for entry in self.queue + self.open_entries:
+                if entry.outcome is None:
                     entry.outcome = "reset"
+                entry.expiry_event = None
             self.old_entries += self.entries
             self.entries = []
             self.queue = []
@@ -663,11 +672,26 @@ class JtpModel:
             return set()
         return {kind[1]}
 
+    def mark_expired(self, entry: Entry, cycle: int, certain: bool):
+        # the counter counts an expired fragment when the readout takes it, which backpressure can
+        # put long before its header shows, so the count is possible from the expiry on and is
+        # settled by the fragment
+        entry.expired_cycle = cycle
+        entry.certain_expiry = certain
+        counter = self.counters["expired"]
+        entry.expiry_event = len(counter.events)
+        counter.add(cycle, NEVER, optional=True)
+
+    def settle_expiry(self, entry: Entry, expired: bool):
+        if entry.expiry_event is None:
+            return
+        counter = self.counters["expired"]
+        counter.events[entry.expiry_event] = (entry.expired_cycle, entry.seen, False) if expired else (NEVER, NEVER, True)
+
     def expire_unstarted(self, cycle: int):
         for entry in self.queue:
             if entry.expired_cycle is None and (self.last_started is None or self.first_processed is None or before(self.last_started, entry.crossing)):
-                entry.expired_cycle = cycle
-                entry.certain_expiry = True
+                self.mark_expired(entry, cycle, True)
 
     # strobes
     def on_strobe(self, cycle: int, strobe_bcid: int, strobe_evid: int, suppressed: set):
@@ -677,6 +701,8 @@ class JtpModel:
             if period != STROBE_PERIOD or strobe_bcid != (self.last_strobe_bcid + 1) % self.orbit:
                 self.counters["timing_errors"].add(cycle)
                 self.sticky[STICKY_TIMING].sets.append((cycle, cycle))
+            if period < STROBE_PERIOD:
+                self.short_strobes.append(cycle)
             if self.current is not None and period < STROBE_PERIOD:
                 self.current.cut = True
                 if self.current.valid:
@@ -706,7 +732,7 @@ class JtpModel:
 
         for entry in self.queue:
             if entry.expired_cycle is None and entry.seen is None and signed(self.crossing - entry.crossing) >= EXPIRE_AGE:
-                entry.expired_cycle = cycle
+                self.mark_expired(entry, cycle, False)
 
         if self.enable:
             self.start_processing(cycle)
@@ -740,7 +766,7 @@ class JtpModel:
             link.score = min(link.score + link.weight, link.limit)
             link.clean_run = 0
         else:
-            link.score = max(link.score - 1, 0)
+            link.score = min(max(link.score - 1, 0), link.limit)
             link.clean_run = min(link.clean_run + 1, 0xFFFF)
         link.missing_run = link.missing_run + 1 if row.missing else 0
         entering = False
@@ -831,6 +857,8 @@ class JtpModel:
             if entry.crossing == processing.crossing and entry.record_cycle is None and entry.expired_cycle is None:
                 entry.record_cycle = cycle
                 entry.processing = processing
+            elif entry.crossing == processing.crossing and entry.seen is None and entry.processing is not None:
+                entry.rewrites.append(processing)
 
     # accepts
     def on_accept(self, cycle: int, accept_bcid: int, accept_evid: int):
@@ -866,8 +894,7 @@ class JtpModel:
             self.sticky[STICKY_JUMP].sets.append((cycle, cycle, maybe))
         first = self.first_processed if self.first_processed is not None else wrap(self.crossing + 1 - self.align)
         if dist >= EXPIRE_AGE or (not self.past_first and before(crossing, first)):
-            entry.expired_cycle = cycle
-            entry.certain_expiry = True
+            self.mark_expired(entry, cycle, True)
         elif crossing in self.written:
             processing = self.written[crossing]
             entry.record_cycle = processing.start + self.config.rt_latency
@@ -878,6 +905,10 @@ class JtpModel:
     # queue occupancy and the readout
     def full_words(self, entry: Entry) -> int:
         return 1 + RECORD_WORDS + (self.config.links if entry.towers else 0)
+
+    def ring_reads(self, entry: Entry) -> int:
+        # the record, then one row a link, from the cycle after the take
+        return 1 + (self.config.links if entry.towers else 0)
 
     def earliest_take(self, entry: Entry, words_before: int) -> int | None:
         # first cycle in which the readout could take the entry as a whole fragment
@@ -1015,6 +1046,7 @@ class JtpModel:
             if entry.seen is None:
                 if entry.maybe and entry.evid != evid:
                     entry.outcome = "dropped"
+                    self.settle_expiry(entry, False)
                     self.queue.remove(entry)
                     continue
                 entry.maybe = False
@@ -1041,17 +1073,23 @@ class JtpModel:
         expired_possible = entry.expired_cycle is not None and entry.expired_cycle < seen
         full_possible = entry.record_cycle is not None and entry.record_cycle < seen and not entry.certain_expiry
         if full_possible and expired_possible:
+            # an entry that expires after its take is whole only when its last ring read is made
+            # by the cycle after the expiring strobe
             words_before = entry.words_before
+            expiry = entry.expired_cycle
+            reads = self.ring_reads(entry)
             take = self.earliest_take(entry, words_before)
-            if take is None or take > entry.expired_cycle:
+            if take is None or take + reads > expiry + 1:
                 full_possible = False
             latest = self.latest_take(entry, words_before)
-            if latest is not None and latest < entry.expired_cycle:
-                expired_possible = False
+            if latest is not None and latest + READ_CYCLES_A_WORD * reads <= expiry + 1:
+                # the bound on the reads holds only while strobes are eight cycles apart
+                first = take if take is not None else entry.cycle
+                if not any(first < cycle <= expiry for cycle in self.short_strobes):
+                    expired_possible = False
         if expired_possible:
             outcomes.append(("expired", [header_word(entry.evid, entry.bcid, flags | FL_EXPIRED, 1, config.links, config.top_k)]))
-        if full_possible:
-            processing = entry.processing
+        for processing in [entry.processing] + entry.rewrites if full_possible else []:
             count = self.full_words(entry)
             words = [header_word(entry.evid, entry.bcid, flags | int(entry.towers) * FL_TOWERS, count, config.links, config.top_k)]
             words += list(processing.record.words)
@@ -1076,8 +1114,10 @@ class JtpModel:
         for name, expected in outcomes:
             if expected == words:
                 entry.outcome = name
-                if name == "expired":
-                    self.counters["expired"].add(entry.expired_cycle, entry.seen)
+                self.settle_expiry(entry, name == "expired")
+                for processing in entry.rewrites:
+                    if list(processing.record.words) == words[1 : 1 + RECORD_WORDS]:
+                        entry.processing = processing
                 self.counters["fragments"].add(cycle)
                 return True
         entry.outcome = "mismatch"
@@ -1157,7 +1197,13 @@ class JtpModel:
             return values, mask
         if kind[0] == "rw":
             if address == REG_SWAP_CTRL:
-                return {int(self.armed)}, 0xFFFFFFFF
+                # the arm at the start of the first access cycle; a swap clears it as a status
+                # field, within SETTLE cycles
+                _, (_, armed, *_), _ = self.status_snapshots(cycle, cycle)[0]
+                values = {int(armed)}
+                if self.swap_cycle is not None and cycle - SETTLE <= self.swap_cycle < cycle:
+                    values.add(1)
+                return values, 0xFFFFFFFF
             if address == REG_CTRL:
                 return {self.ctrl}, 0xFFFFFFFF
             if address == REG_ORBIT:
