@@ -353,6 +353,7 @@ class Event:
         self.queued = None
         self.evid_jump = False
         self.strobe_error = False
+        self.split_links = set()
         self.seen = {}
         self.absent = set()
         self.mask_resolved = False
@@ -477,15 +478,17 @@ class RodModel:
                 link.status.set(edge, link.status_value())
             link.raw_gain_quarters += link.raw_rate
 
-    # queued windows that end at or after the irregular strobe were found in the old numbering
+    # a queued window was found in the old numbering, and the rows of link l from R - D_l on are
+    # written from frames that arrive after the irregular strobe
     def mark_spanning_windows(self):
-        queued = set()
-        for queue in self.pending:
-            queued.update(event.number for event in queue if event.queued is not False)
-        for number in queued:
-            event = self.events[number]
-            if sdiff16(event.start + event.window - 1, self.crossing) >= 0:
-                event.strobe_error = True
+        for link, queue in enumerate(self.pending):
+            delay = self.links[link].delay
+            for event in queue:
+                if event.queued is not False and sdiff16(event.start + event.window - 1 + delay, self.crossing) >= 0:
+                    event.split_links.add(link)
+
+    def strobe_error_of(self, event: Event, link: int) -> bool:
+        return event.strobe_error or link in event.split_links
 
     def close_interval(self, link: LinkModel):
         config = self.config
@@ -686,7 +689,7 @@ class RodModel:
         return self.crossing - 1 - event.delays[link] >= last_row
 
     def must_lose(self, event: Event, link: int) -> bool:
-        if event.strobe_error:
+        if self.strobe_error_of(event, link):
             return True
         return event.crossing - 2 - event.delays[link] - event.start > RING_REACH
 
@@ -812,7 +815,7 @@ class RodModel:
         care = 0xFF & ~(EV_RAW_DROPPED | EV_WINDOW_LOST)
         if event.evid_jump:
             expected_flags |= EV_EVID_JUMP
-        if event.strobe_error:
+        if self.strobe_error_of(event, header.link):
             expected_flags |= EV_STROBE_ERROR
         accepts_lost = self.accepts_lost_flag(event)
         if accepts_lost is None:

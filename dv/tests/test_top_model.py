@@ -120,14 +120,15 @@ def ramp_samples(link, crossing):
     return [RAMP[crossing % 5] + 10 * link + channel for channel in range(6)]
 
 
-def started_driver(delay=0):
+def started_driver(delay=0, delays=None):
     driver = Driver()
     driver.write(REG_BANK_WINDOW[0], 5 | (0xFE << 8))
     driver.write(REG_BANK_WINDOW[1], 5 | (0xFE << 8))
     load_all(driver, unit_coef())
     for link in range(4):
-        assert driver.write(LINK_BASE + 0x40 * link + REG_LINK_CTRL, 0x5 | (delay << 8)) is False
-        driver.delays[link] = delay
+        link_delay = delay if delays is None else delays[link]
+        assert driver.write(LINK_BASE + 0x40 * link + REG_LINK_CTRL, 0x5 | (link_delay << 8)) is False
+        driver.delays[link] = link_delay
     assert driver.write(REG_CTRL, 1) is False
     return driver
 
@@ -591,11 +592,11 @@ def test_queued_window_across_an_irregular_strobe():
     driver.crossing_step(ramp_samples, accept=(driver.bcid_of(41), driver.evid))
     spanning = model.events[-1]
     assert (spanning.start, ending_before.start) == (39, 36)
-    assert not spanning.strobe_error and not ending_before.strobe_error
+    assert not spanning.split_links and not ending_before.split_links
     lost_strobe(driver)
     driver.crossing_step(ramp_samples)
     assert model.irregular_crossing == 42
-    assert spanning.strobe_error and not ending_before.strobe_error
+    assert spanning.split_links == {0, 1, 2, 3} and not ending_before.split_links
     assert model.lost_bounds(spanning, 0) == (True, True)
 
     # an accept in the irregular strobe's own cycle names that crossing and is judged by its start
@@ -617,9 +618,31 @@ def test_queued_window_across_an_irregular_strobe():
 
 
 def test_queued_window_across_an_irregular_strobe_with_a_delay():
-    # with delay 2 the row of crossing 40 is closed by the strobe of 43, after the strobe lost at 41,
-    # so a window that ends at 40 is not marked and reads a row written in the new numbering
+    # the row of crossing 40 at delay 2 is closed by the strobe of 43, after the strobe lost at 42, so
+    # a window that ends at 40 is marked in the fragments of the links at delay 2
     driver = started_driver(delay=2)
+    model = driver.model
+    for _ in range(41):
+        driver.crossing_step(ramp_samples)
+    driver.crossing_step(ramp_samples, accept=(driver.bcid_of(38), driver.evid))
+    event = model.events[-1]
+    assert (event.start, event.crossing) == (36, 41)
+    lost_strobe(driver)
+    for _ in range(6):
+        driver.crossing_step(ramp_samples)
+    assert event.split_links == {0, 1, 2, 3} and not event.strobe_error
+    assert model.check_fragment(lost_fragment(0, event), driver.edge), model.errors
+
+    # a fragment with the rows is caught twice, by the flags and by the rows written after the strobe
+    window = [RAMP[crossing % 5] for crossing in range(36, 41)]
+    assert not model.check_fragment(window_fragment(1, driver.evid, event.bcid, window), driver.edge)
+    assert any("written across an irregular strobe" in text for text in model.errors)
+    assert any("window lost flag missing" in text for text in model.errors)
+
+
+def test_irregular_strobe_marks_each_link_by_its_delay():
+    # window 36 to 40 and the strobe of 42 lost: only links whose delay reaches 40 + D >= 42 are marked
+    driver = started_driver(delays=[0, 1, 2, 3])
     model = driver.model
     for _ in range(41):
         driver.crossing_step(ramp_samples)
@@ -628,7 +651,9 @@ def test_queued_window_across_an_irregular_strobe_with_a_delay():
     lost_strobe(driver)
     for _ in range(6):
         driver.crossing_step(ramp_samples)
-    assert not event.strobe_error
+    assert event.split_links == {2, 3}
     window = [RAMP[crossing % 5] for crossing in range(36, 41)]
-    model.check_fragment(window_fragment(0, driver.evid, event.bcid, window), driver.edge)
-    assert any("written across an irregular strobe" in text for text in model.errors)
+    for link in (0, 1):
+        assert model.check_fragment(window_fragment(link, driver.evid, event.bcid, window), driver.edge), model.errors
+    for link in (2, 3):
+        assert model.check_fragment(lost_fragment(link, event), driver.edge), model.errors
