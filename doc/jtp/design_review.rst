@@ -38,7 +38,8 @@ Review of the plan
        their slot has been overwritten by a newer crossing.
      - high
      - Entries expire at the ring's reach less eight crossings (504), and an
-       assertion checks that a fragment's ring reads end within that margin.
+       assertion checks that every readout ring read is made before its
+       entry's crossing is 504 crossings old (see 11).
      - ``test_jtp_top_expiry::test_expiry_ages``,
        ``test_jtp_top_accepts::test_accepts[ring_reach]``
    * - 3
@@ -127,3 +128,26 @@ Review of the specification
        crossing processed since the enable expire.
      - ``test_jtp_top_registers::test_registers[refusals]``,
        ``test_jtp_top_accepts::test_accepts[first_processed]``
+   * - 11
+     - The error limit is written below the score of an active link whose
+       clean run already reaches the rejoin count. The next clean strobe
+       raises the score cause, and the specification did not say whether the
+       rejoin test of that strobe sees the new quarantine. The link ingress
+       kept the link quarantined for one crossing, zeroing a healthy link,
+       while the model rejoined it at once.
+     - low
+     - The rejoin is judged after the score and the causes of the same
+       strobe, so the link rejoins at that strobe and the entry is counted.
+     - ``test_jtp_findings::test_findings[limit_below_score_meets_rejoin]``
+   * - 12
+     - An entry 503 crossings old is taken with tower readout, and the
+       strobes then come two cycles apart, each counted as a timing error.
+       They close the last eight crossings of the ring's reach in 16 cycles,
+       while the reads of the fragment take up to 64, and links read late
+       return rows of the crossing 512 later.
+     - high
+     - An entry that expires while ring reads of its fragment remain stops
+       them. The words already written to the output FIFO are discarded by
+       rewinding its write pointer, and the entry gives the expired fragment.
+     - ``test_jtp_top_expiry::test_early_strobes_at_reach``,
+       ``test_jtp_readout_unit`` (``expiry_during_reads``)
