@@ -725,10 +725,11 @@ Requests that meet
 A register write completes in the cycle in which PREADY is high. Frames,
 strobes and accepts from the next cycle on see the written value, and those in
 the completing cycle or earlier see the old one. In particular, a strobe
-writes and scores the row that it closes with the arrival delay, orbit length,
-error weight, error limit, stuck limit and rejoin count in force before its
-own cycle, and the clean-since crossing of an enable is counted
-from the crossing that is current in the cycle in which the write completes. An
+writes the row that it closes, and scores the link by it, with the arrival
+delay, orbit length, error weight, error limit, stuck limit and rejoin count in
+force before its own cycle, and the clean-since crossing of an enable is
+counted from the crossing that is current in the cycle in which the write
+completes. An
 accept sees the link health and live state of the cycles before its own, and
 a strobe in the accept's cycle changes only its crossing, BCID, announced
 event ID and irregular-strobe record, so the row that the strobe closes
