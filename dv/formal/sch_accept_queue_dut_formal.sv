@@ -20,6 +20,7 @@ module sch_accept_queue_dut_formal
     output logic full_o
 );
 
+  // irregular strobes are left out of the proof
   sch_accept_queue #(
       .CFG(SCH_FORMAL_CFG)
   ) u_queue (
@@ -29,9 +30,12 @@ module sch_accept_queue_dut_formal
       .push_i       (push_i),
       .push_entry_i (push_entry_i),
       .xing_i       (xing_i),
+      .strike_i     (1'b0),
+      .strike_xing_i('0),
       .builder_ptr_i(builder_ptr_i),
       .entry_o      (entry_o),
       .expired_o    (expired_o),
+      .split_o      (),
       .head_o       (head_o),
       .level_o      (level_o),
       .full_o       (full_o)

@@ -4,7 +4,8 @@ module sch_event_builder_dut_formal
 #(
     localparam int unsigned SamplesW = sch_samples_w(SCH_FORMAL_CFG),
     localparam int unsigned Slots = SCH_DERAND_EVENTS,
-    localparam int unsigned SlotPtrW = SCH_SLOT_W + 1
+    localparam int unsigned SlotPtrW = SCH_SLOT_W + 1,
+    localparam logic [SCH_DELAY_W:0] SplitNone = (SCH_DELAY_W + 1)'(1 << SCH_DELAY_W)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,6 +39,7 @@ module sch_event_builder_dut_formal
     output logic [Slots-1:0] complete_o
 );
 
+  // irregular strobes are left out of the proof, so no queued window is split
   sch_event_builder #(
       .CFG (SCH_FORMAL_CFG),
       .LINK(0)
@@ -46,6 +48,8 @@ module sch_event_builder_dut_formal
       .rst_ni         (rst_ni),
       .queue_entry_i  (queue_entry_i),
       .queue_expired_i(queue_expired_i),
+      .queue_split_i  ({SCH_ACCEPT_DEPTH{SplitNone}}),
+      .delay_i        ('0),
       .queue_wr_ptr_i (queue_wr_ptr_i),
       .rd_ptr_o       (rd_ptr_o),
       .written_xing_i (written_xing_i),

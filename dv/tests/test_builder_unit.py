@@ -17,6 +17,9 @@ XING_MOD = 1 << 16
 SLOTS = 8
 TAKEN_LIMIT = 2
 
+# no irregular strobe splits a queued window here: every entry's split delay is above any delay
+NO_SPLIT = sum(16 << (5 * index) for index in range(QUEUE_DEPTH))
+
 ACCEPT_FIELDS = [
     ("evid", 24),
     ("bcid", 12),
@@ -430,6 +433,8 @@ async def start(dut, seed):
     dut.rst_ni.value = Immediate(0)
     dut.queue_entry_i.value = 0
     dut.queue_expired_i.value = 0
+    dut.queue_split_i.value = NO_SPLIT
+    dut.delay_i.value = 0
     dut.queue_wr_ptr_i.value = 0
     dut.written_xing_i.value = 0
     dut.ring_gnt_i.value = 0
