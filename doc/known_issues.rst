@@ -14,14 +14,17 @@ after strobes that come closer together than a copy.
    * - Issue
      - Reason
    * - AMP_MIN applied at the phase stage
-       (``test_top_findings::test_amp_min_after_accept``, failing, marked
-       expected to fail)
+       (``test_top_findings::test_amp_min_after_accept`` and
+       ``test_top_amp_min::test_amp_min_meets_waiting_events``, failing,
+       marked expected to fail)
      - An event accepted before an ``AMP_MIN`` write must be reconstructed
        with the old minimum, but the filter pipelines compare u with the
        register as each channel reaches the phase stage. Events in flight at
        the write get phase-invalid records, the uncorrected energy and other
-       raw decisions, and one event can mix both minimums. The minimum has to
-       travel with the event or become a bank field.
+       raw decisions, and one event can mix both minimums. In the second
+       test, four writes while events wait behind a low TREADY give 2,526
+       records that differ from the model, each in the phase-invalid flag.
+       The minimum has to travel with the event or become a bank field.
    * - Ring rows overwritten under strobes closer than a copy
        (``test_top_findings::test_fast_strobes_during_copy``, failing,
        marked expected to fail)
@@ -43,6 +46,16 @@ after strobes that come closer together than a copy.
        weights, but the feeders take 5 of every 6 link events that they could
        (83.4% against the test's 98%). Moving a link to the other pipeline
        while its results drain would put it in two pipelines at once.
+   * - Accept before the first strobe after reset
+     - The specification gives no crossing, BCID or announced event ID
+       before the first strobe, so it leaves open what an accept does when
+       the block is enabled before strobes start. A probe found that the
+       block queues such an accept, counts it in ``ACCEPTS``, and flags an
+       event ID jump in ``EVID_MISMATCH`` and ``STICKY``. Its window is
+       computed from crossing 0 and a BCID of 0, so every enabled link,
+       which is still joining, is normally left out of it. The reference
+       model ignores accepts before the first strobe, and no test sends
+       one. The specification needs a rule for this case.
    * - Short rate run in ``make test`` (``test_top_targets::test_rate``,
        reported as expected to fail when the latency is above the target)
      - The short run measures 661 cycles at the 99.9th percentile over 1,009
@@ -99,14 +112,6 @@ after strobes that come closer together than a copy.
        strobes eight cycles apart. Strobes two cycles apart leave links 0 and
        1 no free ring cycle, so a fragment's reads of them wait until the
        strobes space out or the entry expires.
-   * - Jet trigger processor: cases the top-level tests do not drive
-     - The top-level tests never send an accept before the first strobe after
-       reset while enabled. The timing unit's own test sends it. Three strobes
-       in consecutive cycles and new event IDs on ignored strobes are sent by
-       ``test_jtp_findings::test_findings[ignored_strobes]``. The suite builds 16 links with K = 6 and 8, and 8 links
-       with K = 4. Builds of 10, 12 and 14 links and K = 5 and 7 are in no
-       test. ``test_jtp_top_random::random_traffic`` was run by hand once on
-       12 links with K = 5 and once on 10 links with K = 7, and both passed.
    * - Jet trigger processor: a raised alignment latency repeats crossings
      - ``ALIGN`` can be written only while the block is disabled, but a
        disable shorter than the increase of A lets the next enable process
