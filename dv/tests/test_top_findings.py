@@ -88,7 +88,7 @@ def record_flags(words: list, channel: int) -> int:
 
 @cocotb.test()
 async def amp_min_after_accept(dut):
-    """AMP_MIN is raised while events accepted before the write still wait for the pipeline."""
+    """AMP_MIN is raised while events accepted before the write still wait for the pipeline, and more accepts follow."""
     scenario = Scenario(seed=401, crossings=900, window=(5, 5), random_channels=0, out_of_time=0.0)
     bench = FragmentBench(dut, scenario)
     await bench.bring_up()
@@ -110,17 +110,19 @@ async def amp_min_after_accept(dut):
     await bench.run_until_crossing(first + 220)
     await bench.drain()
 
-    # accepts before the write see the old minimum, so their large pulses keep a valid phase
-    old_rule = [event for event in model.events if event.queued and event.edge < write_edge - 1]
+    # the write reaches only the idle bank 1, so every event of bank 0 keeps the minimum of 8 that
+    # the bank took at the enable, and the large pulses keep a valid phase before and after the write
+    events = [event for event in model.events if event.queued]
+    before = sum(1 for event in events if event.edge < write_edge - 1)
     invalid = 0
-    for event in old_rule:
+    for event in events:
         for _, words in bench.fragments_of(event).values():
             for channel in range(bench.config.channels):
                 invalid += bool(record_flags(words, channel) & FLAG_PHASE_INVALID)
-    if len(old_rule) < accepts:
-        bench.error(f"{len(old_rule)} events accepted before the write, the test plans {accepts}")
+    if before < accepts or len(events) <= before:
+        bench.error(f"{before} events accepted before the write and {len(events) - before} after it, the test plans {accepts} before")
     if invalid:
-        bench.error(f"{invalid} records of events accepted before the AMP_MIN write are phase-invalid")
+        bench.error(f"{invalid} records of events of bank 0 are phase-invalid after an AMP_MIN write that only bank 1 takes")
     bench.finish(minimum_fragments=bench.config.links * accepts)
 
 
@@ -204,6 +206,47 @@ async def strobe_lost_while_window_open(dut):
 
 
 @cocotb.test()
+async def strobe_lost_after_delayed_rows(dut):
+    """A strobe is lost after an accept whose window ends one crossing before it, on links of four delays."""
+    delays = [0, 2, 1, 3]
+    scenario = Scenario(seed=411, crossings=900, window=(5, 5), delays=delays, out_of_time=0.0)
+    bench = FragmentBench(dut, scenario)
+    await bench.bring_up()
+    model = bench.model
+    timing = bench.timing
+
+    # a link with delay D writes the rows from R - D on from frames that came after the strobe of R
+    first = bench.plan_from()
+    accepted = first + 40
+    timing.request(accepted, target=accepted - 3, offset=1, force=True)
+    timing.irregular(accepted, period=2 * STROBE_PERIOD, bcid_step=2)
+    for crossing in list(range(first, accepted - 20, 6)) + list(range(accepted + 20, first + 200, 6)):
+        timing.request(crossing)
+    bench.plan_pulses()
+    await bench.run_until_crossing(first + 220)
+    await bench.drain()
+
+    both = EV_WINDOW_LOST | EV_STROBE_ERROR
+    events = [event for event in model.events if event.queued and event.crossing == accepted]
+    if len(events) != 1:
+        bench.error(f"{len(events)} events accepted in crossing {accepted}")
+    for event in events:
+        if event.start + event.window != accepted:
+            bench.error(f"{event.describe()} does not end one crossing before the irregular strobe")
+        fragments = bench.fragments_of(event)
+        if len(fragments) != bench.config.links:
+            bench.error(f"{event.describe()}: {len(fragments)} fragments")
+        for link, (header, _) in sorted(fragments.items()):
+            expected = both if delays[link] >= 2 else 0
+            if header.flags & both != expected:
+                bench.error(
+                    f"link {link} (delay {delays[link]}) {event.describe()}: flags 0x{header.flags:02x}, "
+                    f"window-lost and strobe-error expected {expected != 0}"
+                )
+    bench.finish(minimum_fragments=bench.config.links * 4)
+
+
+@cocotb.test()
 async def fast_strobes_during_copy(dut):
     """Strobes one cycle apart start right after an event at the ring's reach has read its first row."""
     scenario = Scenario(seed=407, crossings=1600, window=(5, 5), delays=[0, 0, 0, 0], out_of_time=0.0)
@@ -270,7 +313,7 @@ async def older_window_after_join(dut):
     write_edge = bench.edge
     since = timing.crossing + 1 - delays[link]
 
-    # the first accept starts after S and clears joining, the second starts four crossings before S
+    # the first accept starts after S and includes the link, the second starts four crossings before S
     now = timing.crossing
     for crossing in range(now, now + 40):
         timing.requests.pop(crossing, None)
@@ -317,14 +360,16 @@ def test_amp_min_after_accept():
     run_findings(SMALLEST, "amp_min_after_accept", 401)
 
 
-@pytest.mark.xfail(strict=True, reason="health limits written in a strobe cycle already score the row that strobe closes")
 def test_health_write_meets_strobe():
     run_findings(SMALLEST, "health_write_meets_strobe", 403)
 
 
-@pytest.mark.xfail(strict=True, reason="an accept queued before an irregular strobe is not marked when its window spans it")
 def test_strobe_lost_while_window_open():
     run_findings(SMALLEST, "strobe_lost_while_window_open", 405)
+
+
+def test_strobe_lost_after_delayed_rows():
+    run_findings(SMALLEST, "strobe_lost_after_delayed_rows", 411)
 
 
 @pytest.mark.xfail(strict=True, reason="strobes closer than the copy takes overwrite ring rows that an event has started to read")
@@ -332,6 +377,5 @@ def test_fast_strobes_during_copy():
     run_findings(SMALLEST, "fast_strobes_during_copy", 407)
 
 
-@pytest.mark.xfail(strict=True, reason="joining clears at the first accept, so a later accept with an older window includes the link")
 def test_older_window_after_join():
     run_findings(SMALLEST, "older_window_after_join", 409)
