@@ -300,3 +300,49 @@ it was taken.
        issues.
      - ``test_top_regrant::test_weights_two_pipelines``,
        ``test_scheduler_unit`` (few links on two pipelines)
+
+Review of the RTL
+-----------------
+
+The RTL was read against this specification after the first full landing.
+The rows below are the faults found in the event builder and the filter
+pipelines, each with the test that was written from its failing case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 25
+     - One pipeline, 12 accepts on adjacent crossings, so a backlog forms,
+       and ``AMP_MIN`` is written from 8 to 0xFFFF after the last one. The
+       pipelines compared u with the register as each channel reached the
+       phase stage, so 232 of 288 records of the events accepted before the
+       write came out phase-invalid with the uncorrected energy, and one
+       event could mix both minimums.
+     - medium
+     - The minimum amplitude is a field of each coefficient bank. A bank
+       follows ``AMP_MIN`` only while it is idle and holds it while any of
+       its events is in flight, so a write reaches the events from the next
+       swap on, and the pipelines take the minimum of each channel's bank.
+     - ``test_top_findings::test_amp_min_after_accept``,
+       ``test_filter_pipe`` (a different minimum in each bank), assertion in
+       ``sch_top`` (a bank with events counted keeps its minimum)
+   * - 28
+     - An accept in crossing 884 names crossing 376, so the first row of its
+       window is read at an age of 509 crossings. Ten strobes one cycle apart
+       follow, each taking the ring port, and the copy resumes after rows of
+       its window have been overwritten by crossings 512 newer, which would
+       be sent with clean flags.
+     - medium
+     - The event builder checks the age of every row before it requests it.
+       A row more than 511 crossings old stops the copy, and the event is
+       sent window-lost with its row flags clear, as the specification now
+       states.
+     - ``test_top_findings::test_fast_strobes_during_copy``, assertion in
+       ``sch_event_builder`` (every row read is written and not yet
+       overwritten)

@@ -236,7 +236,16 @@ Every crossing, each queued entry whose window start is more than 510
 crossings older than K (signed difference) is marked expired, and stays so.
 An event is window-lost when its entry is expired or strobe-error, or when,
 at the time its first row is read, its window start is more than 510
-crossings older than the last crossing written to the link's ring. A
+crossings older than the last crossing written to the link's ring. A row is
+never read after a newer crossing has overwritten it. When a later row of the
+window is more than 511 crossings older than the last crossing written at the
+time it is to be read, the copy stops and the event is window-lost as well.
+Strobes eight cycles apart leave every copy time enough, so this happens only
+when strobes come closer together. Whether an event is window-lost is not
+specified when a strobe comes less than eight cycles after the previous one
+between the later of the accept and the strobe that writes the row of the
+window's last crossing, and the completion of the event's fragment. Its
+fragment then carries either its rows or the window-lost outcome below. A
 window-lost event does not wait for its rows. Its fragment is sent with all
 samples taken as zero and the window-lost flag set, and its frame-error,
 BCID-mismatch and missing flags are zero. Its channels are reconstructed from
@@ -343,7 +352,8 @@ Amplitude and phase
 * u = sum over i < W of a_i S_i (2^-12 counts)
 * v = sum over i < W of b_i S_i (2^-8 count ns)
 
-The phase is invalid when u <= 0 or u < 2^12 x ``AMP_MIN``. Then tau = 0, the
+The phase is invalid when u <= 0 or u < 2^12 x AMP_MIN, where AMP_MIN is
+the minimum amplitude of the event's bank (see Coefficient banks). Then tau = 0, the
 phase-invalid flag is set, and the correction below uses t = 0.
 
 Otherwise the phase is v times a reciprocal of u. Let n = floor(log2 u) and
@@ -403,8 +413,9 @@ Coefficient banks
 -----------------
 
 There are two banks. Each holds, for every link and channel, one record of
-forty 16-bit coefficients, and one window length W (5 to M, 7 by default, or M when M is below 7) and
-signed window offset (-3 by default). In staging order the record is a_0 to
+forty 16-bit coefficients, and one window length W (5 to M, 7 by default, or
+M when M is below 7), signed window offset (-3 by default) and minimum
+amplitude. In staging order the record is a_0 to
 a_8, b_0 to b_8, g_0 to g_8, h_0 to h_8, k1, k2, calib, threshold. Index
 positions i >= M are stored and ignored.
 
@@ -440,6 +451,25 @@ The idle state, as shown in ``STATUS`` and as used to accept a store, follows
 a change of the enable or the arm within four cycles, and a change of a count
 at once. Software that clears the enable therefore polls ``STATUS`` until the
 bank it needs is idle.
+
+Minimum amplitude
+~~~~~~~~~~~~~~~~~
+
+The minimum amplitude of a bank follows ``AMP_MIN`` in every cycle in which
+the bank is idle, as ``STATUS`` shows it, and holds in every other cycle. A
+bank is not idle from the accept of its first event to the completion of its
+last fragment, so every channel of an event uses one minimum. While the
+global enable is clear and both banks are idle, a write reaches both banks,
+and the events from the enable on use it. Once enabled, a write reaches the
+idle bank only, and so the events from the next swap on. A bank that is idle
+when the enable is set or a swap towards it is armed stays idle in the cycle
+after that write completes, so it takes every earlier write. While neither
+bank is idle, a write waits until one becomes idle, which then takes it.
+``AMP_MIN`` reads back the value last written.
+
+For example, with bank 0 active and bank 1 idle, a write of 0xFFFF leaves
+every event up to the swap at the minimum that bank 0 took, and every channel
+of every event from the swap on is phase-invalid.
 
 Fragment format
 ---------------
@@ -583,7 +613,8 @@ Offset   Name            Access  Reset          Fields
 0x004    BUILD           RO      build          4:0 L, 11:8 C, 15:12 M, 19:16 N, 21:20 P
 0x008    CTRL            RW      0              0 enable, 1 clear counters (write 1, reads 0)
 0x00C    ORBIT           RW      3564           11:0 orbit length
-0x010    AMP_MIN         RW      8              15:0 minimum amplitude for a valid phase, counts
+0x010    AMP_MIN         RW      8              15:0 minimum amplitude for a valid phase, counts,
+                                                taken by idle banks
 0x014    BUSY_LEVEL      RW      0x0C0A         3:0 link busy level, 12:8 queue busy level
 0x018    SWAP_EVID       RW      0              23:0 event ID of the swap
 0x01C    SWAP_CTRL       RW      0              0 arm: write 1 arms, reads the armed state
@@ -732,6 +763,8 @@ Sticky bit set and its write-1-to-clear         bit stays set
 Swap taking effect and a store                  cannot meet: a store to the swap's bank is refused
                                                 while armed
 Accept and a write of ``SWAP_CTRL``             the accept sees the arm state before the write
+Accept and a write of ``AMP_MIN``               cannot meet on one bank: the accept's bank is not
+                                                idle, so its minimum holds
 Accept and a write of ``LINK_CTRL``             the accept sees the link state before the write
 Two accepts for the same crossing               both queued as separate events
 ==============================================  =========================================================

@@ -13,6 +13,11 @@ module sch_coef_store
     input logic clk_i,
     input logic rst_ni,
 
+    // minimum amplitude, taken by idle banks
+    input  logic [              1:0]                    bank_idle_i,
+    input  logic [SCH_AMP_MIN_W-1:0]                    amp_min_i,
+    output logic [              1:0][SCH_AMP_MIN_W-1:0] amp_min_o,
+
     // register commands
     input  coef_cmd_t cmd_i,
     input  coef_rec_t cmd_data_i,
@@ -45,6 +50,7 @@ module sch_coef_store
   coef_misc_t cmd_misc;
   logic load_q;
   logic load_bank_q;
+  logic [Banks-1:0][SCH_AMP_MIN_W-1:0] amp_min_q;
 
   coef_ab_t ab_data[Pipes][Banks];
   coef_gh_t gh_data[Pipes][Banks];
@@ -53,8 +59,24 @@ module sch_coef_store
   logic [Pipes-1:0] gh_bank_q;
   logic [Pipes-1:0] misc_bank_q;
 
+  // A bank takes the register only while idle, because no event of it is then in flight, so
+  // every channel of an event sees one minimum.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amp_min_q <= '0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        if (bank_idle_i[b]) begin
+          amp_min_q[b] <= amp_min_i;
+        end
+      end
+    end
+  end
+
+  assign amp_min_o = amp_min_q;
+
   // store data split by group
-  assign cmd_addr = address(cmd_i.link, cmd_i.channel);
+  assign cmd_addr  = address(cmd_i.link, cmd_i.channel);
 
   always_comb begin
     cmd_ab = '0;

@@ -40,7 +40,6 @@ module sch_event_builder
 );
 
   localparam int unsigned MaxWindow = CFG.max_window;
-  localparam int unsigned MinWindow = 5;
   localparam int unsigned Slots = SCH_DERAND_EVENTS;
   localparam int unsigned DerandDepth = Slots * MaxWindow;
   localparam int unsigned DerandAddrW = $clog2(DerandDepth);
@@ -97,6 +96,8 @@ module sch_event_builder
   logic copy_last;
   logic [SCH_XING_W-1:0] req_xing;
   logic [SCH_XING_W-1:0] req_age;
+  logic [SCH_XING_W-1:0] copy_age;
+  logic copy_overrun;
   logic granted;
 
   // row write
@@ -194,9 +195,14 @@ module sch_event_builder
   assign req_xing = (state_q == Copy) ? copy_xing_q : head_q.start;
   assign req_age = written_xing_i - req_xing;
 
+  // A strobe takes the ring port from the copy, so strobes closer than eight cycles can overwrite
+  // a row before its turn. The copy then stops and the event is sent window-lost.
+  assign copy_age = written_xing_i - copy_xing_q;
+  assign copy_overrun = (state_q == Copy) && (copy_age > RingSpan);
+
   always_comb begin
     ring_req_o = '0;
-    ring_req_o.valid = (state_q == Copy) || start_copy;
+    ring_req_o.valid = ((state_q == Copy) && !copy_overrun) || start_copy;
     ring_req_o.addr = req_xing[SCH_RING_AW-1:0];
   end
 
@@ -208,7 +214,7 @@ module sch_event_builder
       state_q <= Idle;
     end else if (commit_copy) begin
       state_q <= Copy;
-    end else if (state_q == Copy && ring_gnt_i && copy_last) begin
+    end else if (copy_overrun || (state_q == Copy && ring_gnt_i && copy_last)) begin
       state_q <= Idle;
     end
   end
@@ -257,8 +263,8 @@ module sch_event_builder
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_slot_q <= '0;
-      rd_slot_q <= '0;
+      wr_slot_q   <= '0;
+      rd_slot_q   <= '0;
       show_slot_q <= '0;
     end else begin
       if (commit) begin
@@ -282,7 +288,7 @@ module sch_event_builder
         if (commit_lost && wr_idx == SCH_SLOT_W'(s)) begin
           complete_q[s] <= 1'b1;
         end
-        if (fill_last_q && fill_slot_q == SCH_SLOT_W'(s)) begin
+        if ((fill_last_q || copy_overrun) && fill_slot_q == SCH_SLOT_W'(s)) begin
           complete_q[s] <= 1'b1;
         end
         if (pop && rd_idx == SCH_SLOT_W'(s)) begin
@@ -320,6 +326,12 @@ module sch_event_builder
                                                   ring_rstatus_i.bcid_mismatch;
       desc_q[fill_slot_q].flags.missing <= desc_q[fill_slot_q].flags.missing |
                                             ring_rstatus_i.missing;
+    end
+    if (copy_overrun) begin
+      desc_q[fill_slot_q].flags.window_lost <= 1'b1;
+      desc_q[fill_slot_q].flags.frame_error <= 1'b0;
+      desc_q[fill_slot_q].flags.bcid_mismatch <= 1'b0;
+      desc_q[fill_slot_q].flags.missing <= 1'b0;
     end
   end
 
@@ -412,16 +424,22 @@ module sch_event_builder
                    queue_pending <= SCH_QPTR_W'(SCH_ACCEPT_DEPTH));
   assert property (@(posedge clk_i) disable iff (!rst_ni) slots_used <= SlotPtrW'(Slots));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   head_live |-> head_q.window >= SCH_WIN_W'(MinWindow) &&
+                   head_live |-> head_q.window >= SCH_WIN_W'(SCH_MIN_WINDOW) &&
                                  head_q.window <= SCH_WIN_W'(MaxWindow));
 
   // every row read is already written and not yet overwritten
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ring_req_o.valid |-> !req_age[SCH_XING_W-1] && req_age <= RingSpan);
 
-  // a copy holds its request until the ring grants it
+  // a copy holds its request until the ring grants it or its next row is overwritten
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == Copy && !ring_gnt_i |=> state_q == Copy);
+                   state_q == Copy && !ring_gnt_i && !copy_overrun |=> state_q == Copy);
+
+  // a lost window carries no row status
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   event_ready_o && event_desc_o.flags.window_lost |->
+                   !event_desc_o.flags.frame_error && !event_desc_o.flags.bcid_mismatch &&
+                   !event_desc_o.flags.missing);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !granted |=> $stable(copy_xing_q));
 
   // rows go only to the slot being filled

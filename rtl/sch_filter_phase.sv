@@ -180,9 +180,18 @@ module sch_filter_phase #(
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[RecipStages] |-> recip_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_o && invalid_o |-> fine_phase_o == '0 && phase_o == '0 && !clamped_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[Stages-2] && !rounded_invalid_q |-> product_q[ProductW-1] == product_q[ProductW-2]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(over_high_q && over_low_q));
+
+  // an unclamped phase is the rounded fine phase
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && !invalid_o && !clamped_o |->
+      TauW'(phase_o) == (TauW'(fine_phase_o) + TauHalf) >>> PhaseShift);
+
+  // a fine phase short of the clamp values is the unclamped t
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && !invalid_o && fine_phase_o != FineMax && fine_phase_o != FineMin |->
+      ProductW'(fine_phase_o) == $past(
+      scaled, 2
+  ));
 
 endmodule

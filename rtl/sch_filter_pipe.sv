@@ -7,12 +7,11 @@ module sch_filter_pipe
     parameter type coef_rd_t = sch_coef_rd_t,
     parameter type coef_ab_t = sch_coef_ab_t,
     parameter type coef_gh_t = sch_coef_gh_t,
-    parameter type coef_misc_t = sch_coef_misc_t,
-    localparam int unsigned AmpMinW = 16
+    parameter type coef_misc_t = sch_coef_misc_t
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic [AmpMinW-1:0] amp_min_i,
+    input logic [1:0][SCH_AMP_MIN_W-1:0] amp_min_i,
 
     // channels in
     input logic  chan_valid_i,
@@ -51,7 +50,6 @@ module sch_filter_pipe
   localparam int unsigned MiscReadStage = PhaseStage - 1;
 
   localparam logic [SCH_MAX_SAMPLE_W-1:0] FullScale = SCH_MAX_SAMPLE_W'((1 << SampleW) - 1);
-  localparam int unsigned MinWindow = 5;
 
   typedef struct packed {
     logic [SCH_LINK_W-1:0] link;
@@ -72,6 +70,7 @@ module sch_filter_pipe
   logic signed [AmpW-1:0] u;
   logic signed [AmpW-1:0] v;
   logic signed [AmpW-1:0] amp_q[AmpStage+1:PhaseStage];
+  logic [SCH_AMP_MIN_W-1:0] amp_min;
   logic [QualityW-1:0] quality;
   logic quality_clamped;
   logic [QualityW-1:0] quality_q[QualityStage+1:Latency];
@@ -177,12 +176,14 @@ module sch_filter_pipe
     end
   end
 
-  // phase
+  // phase, with the minimum of the channel's bank
+  assign amp_min = amp_min_i[tag_q[AmpStage].bank];
+
   sch_filter_phase u_phase (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .valid_i     (valid_q[AmpStage]),
-      .amp_min_i   (amp_min_i),
+      .amp_min_i   (amp_min),
       .u_i         (u),
       .v_i         (v),
       .valid_o     (phase_valid),
@@ -272,7 +273,7 @@ module sch_filter_pipe
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chan_valid_i |-> chan_i.window >= SCH_WIN_W'(MinWindow)
+      chan_valid_i |-> chan_i.window >= SCH_WIN_W'(SCH_MIN_WINDOW)
                     && chan_i.window <= SCH_WIN_W'(Window));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       chan_valid_i |-> 32'(chan_i.link) < Links && 32'(chan_i.channel) < Channels);

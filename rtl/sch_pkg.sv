@@ -6,6 +6,7 @@ package sch_pkg;
   localparam int unsigned SCH_MAX_WINDOW = 9;
   localparam int unsigned SCH_MAX_SAMPLE_W = 12;
   localparam int unsigned SCH_MAX_PIPES = 2;
+  localparam int unsigned SCH_MIN_WINDOW = 5;
 
   // field widths
   localparam int unsigned SCH_LINK_W = 4;
@@ -19,6 +20,7 @@ package sch_pkg;
   localparam int unsigned SCH_DELAY_W = 4;
   localparam int unsigned SCH_WEIGHT_W = 4;
   localparam int unsigned SCH_BANK_COUNT_W = 12;
+  localparam int unsigned SCH_AMP_MIN_W = 16;
 
   // ring, accept queue and derandomizer
   localparam int unsigned SCH_RING_DEPTH = 512;
@@ -176,7 +178,7 @@ package sch_pkg;
   typedef struct packed {
     logic enable;
     logic [SCH_BCID_W-1:0] orbit;
-    logic [15:0] amp_min;
+    logic [SCH_AMP_MIN_W-1:0] amp_min;
     logic [3:0] link_busy_level;
     logic [4:0] queue_busy_level;
     logic [SCH_EVID_W-1:0] swap_evid;

@@ -54,6 +54,7 @@ module sch_top
   logic [Links-1:0] delay_write;
   logic swap_arm;
   sch_sync_status_t sync_status;
+  logic [1:0][SCH_AMP_MIN_W-1:0] bank_amp_min;
   sch_global_count_t global_count;
   sch_link_state_t [Links-1:0] link_state;
   sch_link_health_t [Links-1:0] link_health;
@@ -329,6 +330,9 @@ module sch_top
   ) u_coef_store (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
+      .bank_idle_i (sync_status.bank_idle),
+      .amp_min_i   (gctrl.amp_min),
+      .amp_min_o   (bank_amp_min),
       .cmd_i       (coef_cmd),
       .cmd_data_i  (coef_cmd_data),
       .load_valid_o(coef_load_valid),
@@ -380,7 +384,7 @@ module sch_top
     ) u_filter (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
-        .amp_min_i     (gctrl.amp_min),
+        .amp_min_i     (bank_amp_min),
         .chan_valid_i  (chan_valid[p]),
         .chan_i        (chan[p]),
         .coef_ab_rd_o  (coef_ab_rd[p]),
@@ -509,6 +513,15 @@ module sch_top
       assert property (@(posedge clk_i) disable iff (!rst_n)
                        !(raw_wr[p].valid && raw_wr[q].valid && raw_wr[p].link == raw_wr[q].link));
     end
+  end
+
+  // A count is seen by the idle state one cycle later, so a bank with events in flight keeps its
+  // minimum from two cycles on.
+  for (genvar b = 0; b < 2; b++) begin : g_amp_min_check
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+                     sync_status.bank_count[b] != '0 |-> ##2 $stable(
+        bank_amp_min[b]
+    ));
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_n)

@@ -20,7 +20,7 @@ module sch_filter_tb
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic [15:0] amp_min_i,
+    input logic [1:0][SCH_AMP_MIN_W-1:0] amp_min_i,
 
     input logic chan_valid_i,
     input sch_chan_t chan_i,

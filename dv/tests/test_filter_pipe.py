@@ -33,6 +33,7 @@ from tb.runner import ROOT, run
 
 SAMPLE_SLOT_W = 12
 TAG_W = 4
+AMP_MIN_W = 16
 RECORD_W = 64
 LINKS = 16
 CLOCK_NS = 4
@@ -159,6 +160,8 @@ class FilterBench:
     rng: random.Random
     store: dict = field(default_factory=dict)
     amp_min: int = 8
+    # minimum of bank 1 where it differs from bank 0
+    amp_min_bank1: int | None = None
     reset_level: int = 0
     cycle: int = 0
     stimulus: deque = field(default_factory=deque)
@@ -192,6 +195,10 @@ class FilterBench:
         for port in COEF_PORTS:
             self.pending[port] = None
 
+    @property
+    def bank_amp_min(self) -> tuple[int, int]:
+        return (self.amp_min, self.amp_min if self.amp_min_bank1 is None else self.amp_min_bank1)
+
     def coefficients(self, bank: int, link: int, channel: int) -> Coef:
         return self.store[(bank, link, channel)]
 
@@ -217,8 +224,8 @@ class FilterBench:
             self.dut.chan_valid_i.value = 1
             self.dut.chan_i.value = item.packed()
             if self.reset_level:
-                self.sent.append(Sent(self.cycle, item, self.amp_min))
-        self.dut.amp_min_i.value = self.amp_min
+                self.sent.append(Sent(self.cycle, item, self.bank_amp_min[item.bank]))
+        self.dut.amp_min_i.value = self.bank_amp_min[0] | (self.bank_amp_min[1] << AMP_MIN_W)
 
         await ReadOnly()
         if int(self.dut.result_valid_o.value):
@@ -609,8 +616,9 @@ async def filter_random(dut):
     windows = fill_store(bench, rng)
 
     latency = None
-    for amp_min in (8, 0, 1, 50, 0xFFFF, 8):
+    for amp_min, amp_min_bank1 in ((8, 50), (0, 0xFFFF), (1, 8), (50, 0), (0xFFFF, 1), (8, 8)):
         bench.amp_min = amp_min
+        bench.amp_min_bank1 = amp_min_bank1
         gap = event_gaps(rng)
         for _ in range(40):
             link = int(rng.integers(0, LINKS))
