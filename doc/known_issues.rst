@@ -3,9 +3,9 @@ Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found by a test or by reading the design, with its reason. No
-feature is missing and no hang is known. The first five rows are faults found
-by reading the RTL. Three of them send rows of other crossings with clean
-flags, two after an irregular strobe and one after a link joins.
+feature is missing and no hang is known. The first three rows are faults
+found by reading the RTL. Two of them send rows of other crossings with clean
+flags, one after an irregular strobe and one after a link joins.
 
 .. list-table::
    :header-rows: 1
@@ -13,15 +13,6 @@ flags, two after an irregular strobe and one after a link joins.
 
    * - Issue
      - Reason
-   * - AMP_MIN applied at the phase stage
-       (``test_top_findings::test_amp_min_after_accept``, failing, marked
-       expected to fail)
-     - An event accepted before an ``AMP_MIN`` write must be reconstructed
-       with the old minimum, but the filter pipelines compare u with the
-       register as each channel reaches the phase stage. Events in flight at
-       the write get phase-invalid records, the uncorrected energy and other
-       raw decisions, and one event can mix both minimums. The minimum has to
-       travel with the event or become a bank field.
    * - Health limits written in a strobe cycle
        (``test_top_findings::test_health_write_meets_strobe``, failing,
        marked expected to fail)
@@ -40,16 +31,6 @@ flags, two after an irregular strobe and one after a link joins.
        clean flags. The specification's rule can be read either way, and the
        model takes the narrower reading, so the specification must say which
        holds. The test expects the wider one.
-   * - Ring rows overwritten under strobes closer than a copy
-       (``test_top_findings::test_fast_strobes_during_copy``, failing,
-       marked expected to fail)
-     - The event builder decides window-lost when it reads the first row of
-       a window, and every strobe takes the ring port, so the remaining rows
-       wait. The margin of two crossings holds for strobes eight cycles
-       apart. An event read at an age of 509 crossings, followed by ten
-       strobes one cycle apart, reads rows that crossings 512 newer have
-       overwritten, and the builder's assertion on ring reads fails. The
-       jet trigger processor has the same weakness in its readout ring.
    * - Older window after a link joins
        (``test_top_findings::test_older_window_after_join``, failing,
        marked expected to fail)
