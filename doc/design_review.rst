@@ -330,6 +330,7 @@ pipelines, each with the test that was written from its failing case.
        its events is in flight, so a write reaches the events from the next
        swap on, and the pipelines take the minimum of each channel's bank.
      - ``test_top_findings::test_amp_min_after_accept``,
+       ``test_top_banks::test_amp_min_by_bank``,
        ``test_filter_pipe`` (a different minimum in each bank), assertion in
        ``sch_top`` (a bank with events counted keeps its minimum)
    * - 28

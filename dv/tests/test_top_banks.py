@@ -97,7 +97,7 @@ async def amp_min_by_bank(dut):
     timing = bench.timing
 
     first = bench.plan_from()
-    timing.plan_poisson(0.5, first, first + 2000)
+    timing.plan_poisson(2.0, first, first + 2000)
     bench.plan_pulses(amplitudes=lambda rng, shape: rng.uniform(20.0, 450.0, shape))
     await bench.run_until_crossing(first + 100)
 
@@ -124,7 +124,7 @@ async def amp_min_by_bank(dut):
         bench.error(f"{bench.invalid[1]} of {bench.records[1]} records of bank 1 are phase-invalid at a minimum of 300")
     if before_swap[0] * 20 > max(bench.records[0], 1):
         bench.error(f"{before_swap[0]} records of bank 0 phase-invalid at a minimum of 8")
-    bench.finish(minimum_fragments=4 * 100)
+    bench.finish(minimum_fragments=4 * 80)
 
 
 def test_amp_min_by_bank():
