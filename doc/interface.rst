@@ -353,8 +353,8 @@ Amplitude and phase
 * v = sum over i < W of b_i S_i (2^-8 count ns)
 
 The phase is invalid when u <= 0 or u < 2^12 x AMP_MIN, where AMP_MIN is
-the minimum amplitude of the event's bank (see Coefficient banks). Then tau = 0, the
-phase-invalid flag is set, and the correction below uses t = 0.
+the minimum amplitude of the event's bank (see Coefficient banks). Then
+tau = 0, the phase-invalid flag is set, and the correction below uses t = 0.
 
 Otherwise the phase is v times a reciprocal of u. Let n = floor(log2 u) and
 let m = floor(u x 2^(23-n)), so 2^23 <= m < 2^24. With j = floor(m / 2^17) - 64
@@ -415,9 +415,9 @@ Coefficient banks
 There are two banks. Each holds, for every link and channel, one record of
 forty 16-bit coefficients, and one window length W (5 to M, 7 by default, or
 M when M is below 7), signed window offset (-3 by default) and minimum
-amplitude. In staging order the record is a_0 to
-a_8, b_0 to b_8, g_0 to g_8, h_0 to h_8, k1, k2, calib, threshold. Index
-positions i >= M are stored and ignored.
+amplitude. In staging order the record is a_0 to a_8, b_0 to b_8, g_0 to g_8,
+h_0 to h_8, k1, k2, calib, threshold. Index positions i >= M are stored and
+ignored.
 
 Software writes a record into the 20 staging registers (coefficient 2w in
 bits 15:0 and coefficient 2w+1 in bits 31:16 of staging word w) and then
