@@ -344,6 +344,7 @@ pipelines, each with the test that was written from its failing case.
        A row more than 511 crossings old stops the copy, and the event is
        sent window-lost with its row flags clear, as the specification now
        states.
-     - ``test_top_findings::test_fast_strobes_during_copy``, assertion in
-       ``sch_event_builder`` (every row read is written and not yet
-       overwritten)
+     - ``test_top_findings::test_fast_strobes_during_copy``,
+       ``test_builder_unit`` (ring writes closer than eight cycles, each copy
+       followed row by row), assertion in ``sch_event_builder`` (every row
+       read is written and not yet overwritten)

@@ -108,6 +108,8 @@ class Bench:
         self.cycle_count = 0
         self.push_rate = 0.05
         self.deny_rate = 0.0
+        # chance of a ring write in a cycle between the regular ones, as under strobes closer than eight cycles
+        self.extra_write_rate = 0.0
         self.feeder_stalled = False
         self.feeder_gap = 0.3
         self.busy_level = 10
@@ -117,6 +119,7 @@ class Bench:
             "lost_age": 0,
             "lost_expired": 0,
             "lost_strobe": 0,
+            "lost_late": 0,
             "status_flags": 0,
             "busy_cycles": 0,
             "rows_read": 0,
@@ -139,6 +142,8 @@ class Bench:
         self.read_pending = None
         self.ring_data = (0, 0)
         self.prev = None
+        # event being copied, its window start and the next row to read
+        self.copy = None
 
     # stimulus
 
@@ -268,6 +273,18 @@ class Bench:
         self.expected.append(event)
         self.committed += 1
 
+        # the first row was read in the cycle of the pass
+        if not lost:
+            assert self.copy is None, "a copy started while another was running"
+            self.copy = (event, entry["start"], 1)
+
+    def lose_late(self, event):
+        window = event["desc"]["window"]
+        event["rows"] = [0] * window
+        event["desc"]["flags"] &= ~(FRAME_ERROR | BCID_MISMATCH | MISSING)
+        event["desc"]["flags"] |= WINDOW_LOST
+        self.stats["lost_late"] += 1
+
     # feeder
 
     def check_read_side(self):
@@ -345,7 +362,7 @@ class Bench:
                 self.expire()
 
         # inputs of this cycle
-        write = self.cycle_count % 8 == 0
+        write = self.cycle_count % 8 == 0 or self.rng.random() < self.extra_write_rate
         dut.written_xing_i.value = self.ring.written
         dut.ring_rdata_i.value = self.ring_data[0]
         dut.ring_rstatus_i.value = self.ring_data[1]
@@ -363,12 +380,31 @@ class Bench:
             self.stats["others_queued_only"] += 1
         self.drive_feeder()
 
+        # the copy reads its rows in order, and a row more than 511 crossings old ends it lost
+        copy_row = None
+        copy_lost = False
+        if self.copy is not None:
+            event, start, row = self.copy
+            xing = (start + row) % XING_MOD
+            if (self.ring.written - xing) % XING_MOD > RING_DEPTH - 1:
+                self.lose_late(event)
+                self.copy = None
+                copy_lost = True
+            else:
+                copy_row = xing % RING_DEPTH
+
         # the grant answers the request of this cycle
         dut.ring_gnt_i.value = 0
         await Timer(1, unit="ns")
         request = int(dut.ring_req_o.value)
         valid = request >> 9 & 1
         address = request & (RING_DEPTH - 1)
+        if copy_lost:
+            assert not valid, f"copy requests row {address} after a row of its window was overwritten"
+        if copy_row is not None:
+            assert valid and address == copy_row, (
+                f"copy requests row {address} (valid {valid}), expected the row in slot {copy_row}"
+            )
         free = not write and self.rng.random() >= self.deny_rate
         grant = valid and free
         if valid and not free:
@@ -376,6 +412,9 @@ class Bench:
         dut.ring_gnt_i.value = int(grant)
         if grant:
             self.ring_data = self.ring.rows[address]
+        if copy_row is not None and grant:
+            event, start, row = self.copy
+            self.copy = None if row + 1 == event["desc"]["window"] else (event, start, row + 1)
 
         self.prev = {
             "written": self.ring.written,
@@ -457,6 +496,13 @@ async def builder_random(dut):
     bench.push_rate = 0.08
     bench.deny_rate = 0.2
     await bench.run(5000)
+
+    # ring writes closer than eight cycles, so copies near the reach lose rows before their turn
+    bench.extra_write_rate = 0.85
+    bench.deny_rate = 0.0
+    await bench.run(4000)
+    bench.extra_write_rate = 0.0
+    bench.deny_rate = 0.2
 
     # feeder stalled past the ring reach, then released
     bench.feeder_stalled = True
