@@ -3,9 +3,7 @@ Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found by a test or by reading the design, with its reason. No
-feature is missing and no hang is known. The first two rows are faults found
-by reading the RTL. The second sends rows of other crossings with clean flags
-after strobes that come closer together than a copy.
+feature is missing, and no data corruption or hang is known.
 
 .. list-table::
    :header-rows: 1
@@ -13,28 +11,6 @@ after strobes that come closer together than a copy.
 
    * - Issue
      - Reason
-   * - AMP_MIN applied at the phase stage
-       (``test_top_findings::test_amp_min_after_accept`` and
-       ``test_top_amp_min::test_amp_min_meets_waiting_events``, failing,
-       marked expected to fail)
-     - An event accepted before an ``AMP_MIN`` write must be reconstructed
-       with the old minimum, but the filter pipelines compare u with the
-       register as each channel reaches the phase stage. Events in flight at
-       the write get phase-invalid records, the uncorrected energy and other
-       raw decisions, and one event can mix both minimums. In the second
-       test, four writes while events wait behind a low TREADY give 2,526
-       records that differ from the model, each in the phase-invalid flag.
-       The minimum has to travel with the event or become a bank field.
-   * - Ring rows overwritten under strobes closer than a copy
-       (``test_top_findings::test_fast_strobes_during_copy``, failing,
-       marked expected to fail)
-     - The event builder decides window-lost when it reads the first row of
-       a window, and every strobe takes the ring port, so the remaining rows
-       wait. The margin of two crossings holds for strobes eight cycles
-       apart. An event read at an age of 509 crossings, followed by ten
-       strobes one cycle apart, reads rows that crossings 512 newer have
-       overwritten, and the builder's assertion on ring reads fails. The
-       jet trigger processor has the same weakness in its readout ring.
    * - Pipeline use with few links on two pipelines
        (``test_scheduler_unit::test_scheduler[sched_few_links_two_pipes]``,
        failing, marked expected to fail)
