@@ -78,6 +78,18 @@ flags, two after an irregular strobe and one after a link joins.
        accepts, where that percentile is the second slowest accept. The full
        run of ``make rate`` over 4,996 accepts, which fails on a missed
        target, measures 605 cycles and meets it.
+   * - Link models after a lost strobe (testbench, found by reading it)
+     - A front end sends a frame every 25 ns whether a strobe is lost or
+       not. After a lost strobe that opens crossing R, the interval before R
+       holds a second frame, and the rows of crossings R - D to R - 1 of a
+       link with delay D carry the samples of the crossing after each, with
+       matching BCID bytes. The link models send one frame each strobe
+       interval, for the crossing that the counter names, so the testbench
+       gives those rows BCID mismatches instead. The top-level tests see the
+       marking of windows across an irregular strobe through the flags and
+       through the model's check that no fragment that is not window-lost
+       reads a row written after an irregular strobe that followed its
+       accept, never through shifted samples.
    * - Jet trigger processor: joining after a long clean run
      - The joining bit clears when K - A - S, taken as a signed 16-bit
        number, is zero or more, and at a rejoin S is the first crossing of the
