@@ -518,7 +518,7 @@ class RodModel:
             link.score = min(link.score + link.error_weight, link.error_limit)
             link.clean_run = 0
         else:
-            link.score = min(max(link.score - 1, 0), link.error_limit)
+            link.score = max(link.score - 1, 0)
             link.clean_run = min(link.clean_run + 1, 0xFFFF)
 
         # the clamp to the limit applies at every crossing, so a lowered limit takes the score down

@@ -38,7 +38,7 @@ async def oldest_entries_at_counter_wrap(dut):
     await bench.bring_up()
     timing = bench.timing
 
-    # an ordinary accept ends every link's joining, then windows that start on either side of the wrap
+    # the joining bits have cleared long before the wrap, then windows that start on either side of it
     timing.request(bench.plan_from())
     spanning = [(WRAP + 6 + index, WRAP - 4 + index) for index in range(0, 12, 2)]
     aged = [(WRAP + 20 + 4 * index, age) for index, age in enumerate((495, 500, 505, 507, 508, 509, 512, 520))]

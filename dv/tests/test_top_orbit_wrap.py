@@ -53,7 +53,7 @@ async def oldest_entry_across_wraps(dut):
     model = bench.model
     timing = bench.timing
 
-    # ordinary traffic ends every link's joining and runs windows over several orbit wraps
+    # ordinary traffic, whose windows start after every link's clean-since crossing, runs windows over several orbit wraps
     first = bench.plan_from()
     timing.request(first)
     timing.plan_poisson(2.0, first + 1, first + 560)
