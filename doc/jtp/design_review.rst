@@ -151,3 +151,19 @@ Review of the specification
        rewinding its write pointer, and the entry gives the expired fragment.
      - ``test_jtp_top_expiry::test_early_strobes_at_reach``,
        ``test_jtp_readout_unit`` (``expiry_during_reads``)
+   * - 13
+     - ``ALIGN`` is raised from 4 to 12 during a disable of two crossings.
+       The strobes after the enable start again the crossings processed just
+       before the disable, so each gets a second record and a second set of
+       real-time words out of crossing order, and a fragment ships whichever
+       record the ring holds at its take. Row 10 covers a change only while
+       the enable is set.
+     - high
+     - A strobe starts no processing for a crossing at or before the one
+       started last, compared by the strobes taken since so the test never
+       wraps. The first crossing processed since the enable is the next one,
+       and accepts before it expire. Assertions check that the started
+       crossing only moves forward and that the readout sees records written
+       in crossing order.
+     - ``test_jtp_findings::test_raised_alignment_reprocesses``,
+       ``test_jtp_front_unit::test_jtp_timing`` (``ALIGN`` from 3 to 14)

@@ -127,6 +127,15 @@ processing of crossing n = K − A. The processed crossing's BCID is
 (B − A) mod orbit, where B is the BCID that the strobe carried. When the global
 enable is clear, a strobe starts no processing.
 
+No crossing is processed twice. A strobe starts no processing when n is at or
+before the crossing P whose processing started last, where n and P are
+compared by the strobes taken between their starts and not modulo 2^16. While
+the enable stays set n steps by one a strobe, so this happens only after
+``ALIGN`` was raised during a disable shorter than the raise, for at most 14
+strobes. Those strobes send no real-time words and write no record, so the
+record ring keeps the records that the crossings up to P got before the
+disable, and the first crossing processed since the enable is P + 1.
+
 A crossing is invalid when either of these holds:
 
 * its processing started at one of the first A strobes after reset, because
@@ -382,7 +391,9 @@ An entry is expired, and stays so, when any of these holds:
 * at its accept, dist is 504 or more,
 * at its accept, a is before the first crossing F processed since reset or
   since the global enable was last set, and K − F is below 504. Until a
-  strobe has started that processing, F is K + 1 − A. Once K is 504 crossings
+  strobe has started that processing, F is K + 1 − A, or P + 1 when K + 1 − A
+  is at or before the crossing P whose processing started last (see Processing
+  schedule). Once K is 504 crossings
   past F, every accept that is not expired by its distance names a crossing at
   or after F, so the test is no longer made and never wraps,
 * at a strobe, K − a is 504 or more for the crossing K that the strobe opens,

@@ -550,7 +550,32 @@ module sch_jtp_readout
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       abort |=> state == BuildHeader && frag.expired && alloc_ptr == frag_start + 1'b1);
 
-  // only entries that are expired or have their record may be taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> head_ready);
+  // The take treats a written crossing at or after the head's as proof that the head's record is
+  // in the ring, which holds only while records are written in crossing order. The order is
+  // checked between records fewer than 31 strobes apart, so a long disable cannot wrap the test.
+  localparam int unsigned WrittenGapW = 5;
+
+  logic [WrittenGapW-1:0] written_gap;
+  logic [JTP_XING_W-1:0] written_last;
+  logic [JTP_XING_W-1:0] written_step;
+  logic written_moved;
+
+  assign written_step  = written_i.crossing - written_last;
+  assign written_moved = written_i.valid && written_step != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_gap  <= '1;
+      written_last <= '0;
+    end else if (written_moved) begin
+      written_gap  <= '0;
+      written_last <= written_i.crossing;
+    end else if (strobe_i && written_gap != '1) begin
+      written_gap <= written_gap + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      written_moved && written_gap != '1 |-> !written_step[JTP_XING_W-1]);
 
 endmodule

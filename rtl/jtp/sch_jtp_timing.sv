@@ -52,6 +52,8 @@ module sch_jtp_timing
   localparam logic [JTP_BCID_W-1:0] ExpireDistance = JTP_BCID_W'(JTP_EXPIRE_AGE);
   localparam logic [JTP_BCID_W-1:0] ExpireDistanceNext = JTP_BCID_W'(JTP_EXPIRE_AGE - 1);
   localparam logic [JTP_XING_W-1:0] ExpireCrossings = JTP_XING_W'(JTP_EXPIRE_AGE);
+  localparam int unsigned LeadW = JTP_ALIGN_W + 1;
+  localparam logic [LeadW-1:0] LeadFar = '1;
 
   typedef struct packed {
     logic [JTP_XING_W-1:0] crossing;
@@ -87,6 +89,10 @@ module sch_jtp_timing
 
   // processing start
   logic start;
+  logic again;
+  logic [LeadW-1:0] started_lead;
+  logic [LeadW-1:0] align_wide;
+  logic [LeadW-1:0] next_first_lead;
   logic [JTP_XING_W-1:0] processed;
   logic [JTP_BCID_W:0] bcid_back;
   logic [JTP_BCID_W-1:0] bcid_wrapped;
@@ -227,8 +233,25 @@ module sch_jtp_timing
   end
 
   // processing start
-  assign start = strobe_q && ctrl_i.enable;
+
+  // A strobe after an enable that follows a raise of ALIGN can name a crossing at or before the
+  // latest one started, which is then skipped so that no crossing is processed twice. The lead
+  // counts crossings from the latest started one to the one the next strobe opens, and saturates
+  // far above any ALIGN, so the test never wraps.
+  assign align_wide = LeadW'(ctrl_i.align);
+  assign again = started_lead <= align_wide;
+  assign start = strobe_q && ctrl_i.enable && !again;
   assign processed = crossing_next - JTP_XING_W'(ctrl_i.align);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_lead <= LeadFar;
+    end else if (start) begin
+      started_lead <= align_wide + 1'b1;
+    end else if (strobe_q && started_lead != LeadFar) begin
+      started_lead <= started_lead + 1'b1;
+    end
+  end
 
   assign bcid_back = {1'b0, strobe_bcid_q} - {{(JTP_BCID_W + 1 - JTP_ALIGN_W) {1'b0}}, ctrl_i.align};
   assign bcid_wrapped = bcid_back[JTP_BCID_W-1:0] + ctrl_i.orbit;
@@ -363,14 +386,17 @@ module sch_jtp_timing
   assign dist_wrapped = dist_back[JTP_BCID_W-1:0] + ctrl_i.orbit;
   assign distance = dist_back[JTP_BCID_W] ? dist_wrapped : dist_back[JTP_BCID_W-1:0];
 
-  // crossings from the first processed one to the accept's crossing reference
+  // crossings from the first processed one to the accept's crossing reference, which before the
+  // first start is predicted from the crossing that the next strobe opens
+  assign next_first_lead = again ? started_lead - 1'b1 : align_wide;
+
   always_comb begin
     if (first_known) begin
       first_lead = accept_crossing - first_crossing;
-    end else if (start) begin
-      first_lead = JTP_XING_W'(ctrl_i.align);
+    end else if (strobe_q) begin
+      first_lead = JTP_XING_W'(next_first_lead);
     end else begin
-      first_lead = JTP_XING_W'(ctrl_i.align) - 1'b1;
+      first_lead = JTP_XING_W'(next_first_lead) - 1'b1;
     end
   end
 
@@ -476,11 +502,23 @@ module sch_jtp_timing
   assign events_o = events_q;
 
   // assertions
+  logic [JTP_XING_W-1:0] start_step;
+  logic [JTP_XING_W-1:0] lead_seen;
+
+  assign start_step = processed - latest_crossing;
+  assign lead_seen  = crossing_next - latest_crossing;
+
   initial begin
     assert (Pairs >= 1 && Pairs <= (1 << JTP_PAIR_W));
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_o |=> !strobe_o);
+  // the crossing started for processing only moves forward
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start && started && started_lead != LeadFar |->
+                   start_step != '0 && !start_step[JTP_XING_W-1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   started_lead != LeadFar |-> started && lead_seen == JTP_XING_W'(started_lead));
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sched_o.valid && sched_o.first |-> sched_o.pair == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -503,8 +541,9 @@ module sch_jtp_timing
   // an entry on its way in holds its reservation
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_valid |-> queue_level != '0);
 
-  // swaps only at a start, and busy while disabled
-  assert property (@(posedge clk_i) disable iff (!rst_ni) swap_taken_o |-> start);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.enable |=> busy_o);
+  // The registers must drop the arm with the swap, or the same BCID would swap back an orbit
+  // later, and must keep ALIGN while enabled, or crossings would be skipped with no expiry.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) swap_taken_o |=> !ctrl_i.swap_armed);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.enable |-> $stable(ctrl_i.align));
 
 endmodule

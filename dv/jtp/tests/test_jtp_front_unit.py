@@ -817,6 +817,7 @@ class TimingBench:
         self.first_passed = False
         self.any_started = False
         self.latest = 0
+        self.latest_strobes = None
         self.queue = deque()
         self.queued = []
         self.pops = []
@@ -831,7 +832,7 @@ class TimingBench:
         self.counts = {name: CountCheck(name) for name in TIMING_EVENTS}
         self.stats = dict.fromkeys(
             ("closes", "invalid", "cut", "sched", "entries", "popped", "expired", "lost",
-             "busy_checks", "swaps", "ignored", "irregular", "ambiguous"),
+             "busy_checks", "swaps", "ignored", "irregular", "ambiguous", "skipped"),
             0,
         )
         assert len(dut.ctrl_i) == width(GLOBAL_CTRL)
@@ -882,8 +883,13 @@ class TimingBench:
             startup = self.strobes < align
             self.strobes += 1
 
-            started = bool(ctrl["enable"])
+            # a crossing at or before the latest one started is not processed again, compared
+            # by strobes since reset rather than modulo 2^16
+            again = self.latest_strobes is not None and self.strobes - align <= self.latest_strobes
+            started = bool(ctrl["enable"]) and not again
             processed = (self.crossing - align) % XING_MOD
+            if again and ctrl["enable"]:
+                self.stats["skipped"] += 1
             if started:
                 processed_bcid = (self.bcid - align) % orbit
                 if ctrl["swap_armed"] and processed_bcid == ctrl["swap_bcid"]:
@@ -904,6 +910,7 @@ class TimingBench:
                     self.first = processed
                 self.any_started = True
                 self.latest = processed
+                self.latest_strobes = self.strobes - align
 
             # the test against the first processed crossing stops once 504 crossings are past it
             if self.first is not None and (self.crossing - self.first) % XING_MOD >= EXPIRE_AGE:
@@ -929,7 +936,11 @@ class TimingBench:
                 else:
                     distance = self.bcid - accept_bcid + orbit
                 crossing = (self.crossing - distance) % XING_MOD
-                first = self.first if self.first is not None else (self.crossing + 1 - align)
+                first = self.first
+                if first is None:
+                    first = self.crossing + 1 - align
+                    if self.latest_strobes is not None and self.strobes + 1 - align <= self.latest_strobes:
+                        first = self.latest + 1
                 jump = int(self.announced is not None and port["accept_evid"] != self.announced)
                 entry = Entry(
                     evid=port["accept_evid"],
@@ -1233,6 +1244,22 @@ async def timing_run(dut, seed, enable_first):
     bench.ctrl["enable"] = 1
     await bench.crossings(10, accept_rate=1.0, distances=(0, 20), pop_rate=0.3)
 
+    # ALIGN raised from 3 to 14 across a disable of a few cycles: the strobes that name crossings
+    # already processed start nothing, and accepts meanwhile judge against the crossing after them
+    bench.ctrl["enable"] = 0
+    await bench.idle(2)
+    bench.ctrl["align"] = 3
+    await bench.idle(2)
+    bench.ctrl["enable"] = 1
+    await bench.crossings(20, pop_rate=1.0)
+    bench.ctrl["enable"] = 0
+    await bench.idle(2)
+    bench.ctrl["align"] = 14
+    await bench.idle(2)
+    bench.ctrl["enable"] = 1
+    await bench.crossings(16, accept_rate=1.0, distances=(0, 16), pop_rate=0.5)
+    await bench.crossings(10, pop_rate=1.0)
+
     # a short orbit wraps the BCID distance
     bench.ctrl["enable"] = 0
     await bench.idle(3)
@@ -1248,6 +1275,7 @@ async def timing_run(dut, seed, enable_first):
     assert stats["closes"] > 300 and stats["invalid"] > 10 and stats["cut"] > 10
     assert stats["expired"] > 5 and stats["lost"] > 0 and stats["swaps"] == 1
     assert stats["ignored"] > 0 and stats["irregular"] > 10 and stats["busy_checks"] > 1000
+    assert stats["skipped"] >= 8
 
     # reset in mid-traffic with strobes and accepts arriving and entries queued, then a strobe
     # and an accept in the first cycle after it
