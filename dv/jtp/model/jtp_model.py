@@ -1,5 +1,5 @@
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 from jtp.model import jtp_algo
 from jtp.model.jtp_algo import BankSettings, Row
@@ -325,9 +325,6 @@ class Entry:
     lost_maybe: bool = False
     previous: object = None
     words_before: int = 0
-    # records of the same crossing written again (after a raised alignment latency) before the
-    # entry was seen; the readout ships the record that the ring holds when it takes the entry
-    rewrites: list = field(default_factory=list)
     expiry_event: int | None = None
 
     def describe(self) -> str:
@@ -382,6 +379,9 @@ class JtpModel:
         self.first_processed = None
         self.past_first = False
         self.last_started = None
+        # the latest started crossing counted in strobes since reset, never wrapped
+        self.last_number = None
+        self.skipped = 0
         self.current = None
         self.in_flight = []
         self.lost_pending = False
@@ -809,6 +809,12 @@ class JtpModel:
 
     def start_processing(self, cycle: int):
         config = self.config
+        number = self.strobes - self.align
+        if self.last_number is not None and number <= self.last_number:
+            # a raised ALIGN after a short disable names crossings already processed
+            self.skipped += 1
+            return
+        self.last_number = number
         crossing = wrap(self.crossing - self.align)
         bcid = (self.bcid - self.align) % self.orbit
         if self.armed and bcid == self.swap_bcid:
@@ -857,8 +863,6 @@ class JtpModel:
             if entry.crossing == processing.crossing and entry.record_cycle is None and entry.expired_cycle is None:
                 entry.record_cycle = cycle
                 entry.processing = processing
-            elif entry.crossing == processing.crossing and entry.seen is None and entry.processing is not None:
-                entry.rewrites.append(processing)
 
     # accepts
     def on_accept(self, cycle: int, accept_bcid: int, accept_evid: int):
@@ -892,7 +896,12 @@ class JtpModel:
         if jump:
             self.counters["evid_mismatch"].add(cycle, optional=maybe)
             self.sticky[STICKY_JUMP].sets.append((cycle, cycle, maybe))
-        first = self.first_processed if self.first_processed is not None else wrap(self.crossing + 1 - self.align)
+        first = self.first_processed
+        if first is None:
+            number = self.strobes + 1 - self.align
+            if self.last_number is not None and number <= self.last_number:
+                number = self.last_number + 1
+            first = wrap(number)
         if dist >= EXPIRE_AGE or (not self.past_first and before(crossing, first)):
             self.mark_expired(entry, cycle, True)
         elif crossing in self.written:
@@ -1089,7 +1098,8 @@ class JtpModel:
                     expired_possible = False
         if expired_possible:
             outcomes.append(("expired", [header_word(entry.evid, entry.bcid, flags | FL_EXPIRED, 1, config.links, config.top_k)]))
-        for processing in [entry.processing] + entry.rewrites if full_possible else []:
+        if full_possible:
+            processing = entry.processing
             count = self.full_words(entry)
             words = [header_word(entry.evid, entry.bcid, flags | int(entry.towers) * FL_TOWERS, count, config.links, config.top_k)]
             words += list(processing.record.words)
@@ -1115,9 +1125,6 @@ class JtpModel:
             if expected == words:
                 entry.outcome = name
                 self.settle_expiry(entry, name == "expired")
-                for processing in entry.rewrites:
-                    if list(processing.record.words) == words[1 : 1 + RECORD_WORDS]:
-                        entry.processing = processing
                 self.counters["fragments"].add(cycle)
                 return True
         entry.outcome = "mismatch"

@@ -282,3 +282,78 @@ def test_expiry_during_ring_reads():
     # strobes closer than eight cycles can stall the reads, so the bound on them no longer holds
     _, outcomes = accept_near_reach(True, 494, [8] * 8 + [3, 12])
     assert outcomes == {"expired", "full"}
+
+
+def realign_across_disable(align):
+    # A = 4 and delays of 1. The strobe of crossing 100 starts 96, then the block is disabled,
+    # link 5 is disabled and ALIGN is written before the strobe of 101, and the enable is set
+    # again before the strobe of 102.
+    script = Script()
+    script.delays = [1] * 16
+    for link in range(16):
+        script.write(LINK_BASE + 0x40 * link + LINK_CTRL, 0x105)
+    script.write(REG_CTRL, CTRL_ENABLE | CTRL_TOWERS)
+    script.run(8 * 100 - script.cycle)
+    model = script.model
+    assert script.index == 100 and model.last_started == 96
+    script.write(REG_CTRL, CTRL_TOWERS)
+    script.write(LINK_BASE + 0x40 * 5 + LINK_CTRL, 0x104)
+    script.write(REG_ALIGN, align)
+    script.run(8 * 101 + 2 - script.cycle)
+    script.write(REG_CTRL, CTRL_ENABLE | CTRL_TOWERS)
+    assert script.index == 101 and not model.errors, model.errors
+    return script
+
+
+def test_raised_alignment_starts_no_crossing_twice():
+    script = realign_across_disable(12)
+    model = script.model
+
+    # strobes 102 to 108 name crossings 90 to 96 and start nothing
+    script.run(8 * 103 + 3 - script.cycle)
+    processed = model.counters["processed"].bounds(script.cycle)[1]
+    assert model.records[-1].crossing == 96 and model.in_flight == []
+
+    # accepts before the first start: one for the crossing of the interval waits, one for 95
+    # is before the first crossing processed since the enable, 97, and expires at once
+    script.run(1, accept_at={script.cycle + 1: script.bcid_of(103)})
+    script.run(8 * 104 + 3 - script.cycle)
+    script.run(1, accept_at={script.cycle + 1: script.bcid_of(95)})
+    waiting, old = model.entries
+    assert waiting.crossing == 103 and waiting.expired_cycle is None and waiting.record_cycle is None
+    assert old.crossing == 95 and old.certain_expiry
+    script.run(8 * 109 + 23 - script.cycle)
+    assert model.skipped == 7 and model.first_processed == 97
+    assert model.counters["processed"].bounds(script.cycle) == (processed, processed)
+    assert not any(8 * 102 + 24 <= cycle < 8 * 109 + 24 for cycle in model.rt_expected)
+
+    # from strobe 109 on, one record a crossing in crossing order, each at the usual latency
+    script.run(8 * 130 - script.cycle)
+    assert not model.errors, model.errors
+    crossings = [record.crossing for record in model.records if 80 <= record.crossing <= 110]
+    assert crossings == list(range(80, 111))
+    assert model.first_processed == 97 and model.skipped == 7
+    for record in model.records:
+        if 80 <= record.crossing < 97:
+            assert record.start == 8 * (record.crossing + 4) and record.used >> 5 & 1
+        elif 97 <= record.crossing <= 110:
+            assert record.start == 8 * (record.crossing + 12) and not record.used >> 5 & 1
+            assert model.rt_expected[record.start + 24] == (True, record.record.words[0])
+    assert waiting.record_cycle == 8 * 115 + 24 and waiting.processing.crossing == 103
+    assert model.counters["expired"].bounds(script.cycle)[1] == 1
+
+
+def test_lowered_or_kept_alignment_skips_nothing():
+    for align, first in ((4, 98), (2, 100)):
+        script = realign_across_disable(align)
+        model = script.model
+        script.run(8 * 104 + 3 - script.cycle)
+        script.run(1, accept_at={script.cycle + 1: script.bcid_of(first - 1)})
+        script.run(1, accept_at={script.cycle + 1: script.bcid_of(first)})
+        script.run(8 * 120 - script.cycle)
+        assert not model.errors, model.errors
+        assert model.skipped == 0 and model.first_processed == first
+        crossings = [record.crossing for record in model.records if 80 <= record.crossing <= 110]
+        assert crossings == list(range(80, 97)) + list(range(first, 111))
+        early, served = model.entries
+        assert early.certain_expiry and served.expired_cycle is None and served.record_cycle is not None
