@@ -3,7 +3,10 @@ import cocotb
 from jtp.model.jtp_model import (
     BANK_BASE,
     BANK_STRIDE,
+    CTRL_ENABLE,
     REG_ALIGN,
+    REG_CTRL,
+    REG_INVALID,
     REG_PROCESSED,
     REG_STATUS,
     REG_SWAP_BCID,
@@ -11,6 +14,7 @@ from jtp.model.jtp_model import (
 )
 from jtp.tb.bench import JtpBench, Scenario
 from jtp_top import DEFAULT, run_jtp
+from tb.apb_driver import ApbTransfer
 
 ORBIT = 40
 
@@ -89,5 +93,58 @@ async def skipped_strobes(dut):
     bench.finish(minimum_fragments=9)
 
 
+async def reset_and_enable(bench: JtpBench):
+    # reset in the cycle after a strobe, with the enable written in the first cycle after it
+    timing = bench.timing
+    strobe = timing.strobe_cycle
+    await bench.wait_until(lambda: timing.strobe_cycle != strobe, 16, "a strobe")
+    bench.timing.requests = {}
+    bench.reset_hooks = [lambda cycle: bench.apb.queue.append(ApbTransfer(True, REG_CTRL, CTRL_ENABLE))]
+    bench.assert_reset(2)
+    await bench.wait_cycles(3)
+    await bench.wait_until(lambda: not bench.in_reset, 64, "the end of reset")
+    await bench.wait_until(lambda: bench.model.enable, 64, "the enable")
+    await bench.configure_links()
+    here = timing.crossing
+    for offset in range(1, 12, 2):
+        timing.request(here + offset + 1, here + offset - 2, force=True)
+    await bench.run_until_crossing(here + 16)
+    await bench.read(REG_PROCESSED)
+    await bench.read(REG_INVALID)
+
+
+@cocotb.test()
+async def resets_near_starts(dut):
+    # Resets that leave the latest start at or just before the crossing the next strobes would
+    # name: right after a start at A = 1, and among strobes that start nothing after ALIGN is
+    # raised from 4 to 12. Reset forgets the latest start, so the first strobes after each reset
+    # start processing under the reset value of A, the first four of them invalid.
+    bench = JtpBench(dut, Scenario(seed=333, align=1, delays=[0] * 16, ready_probability=0.9))
+    await bench.bring_up()
+    timing = bench.timing
+    model = bench.model
+    await bench.run_until_crossing(timing.crossing + 10)
+    await reset_and_enable(bench)
+    first = [record for record in model.records if record.start > model.reset_cycle][:1]
+    if not first or first[0].valid:
+        bench.error("no invalid record started right after the reset at A = 1")
+
+    await bench.set_ctrl(False)
+    await bench.write(REG_ALIGN, 12)
+    await bench.set_ctrl(True)
+    skipped = model.skipped
+    await bench.run_until_crossing(timing.crossing + 2)
+    if model.skipped == skipped:
+        bench.error("no strobe started nothing before the second reset")
+    await reset_and_enable(bench)
+    await bench.drain()
+    await bench.check_counters()
+    bench.finish(minimum_fragments=8)
+
+
 def test_realign():
     run_jtp("test_jtp_top_realign", "skipped_strobes", DEFAULT)
+
+
+def test_realign_resets():
+    run_jtp("test_jtp_top_realign", "resets_near_starts", DEFAULT)
