@@ -141,19 +141,6 @@ flags, two after an irregular strobe and one after a link joins.
        strobes eight cycles apart. Strobes two cycles apart leave links 0 and
        1 no free ring cycle, so a fragment's reads of them wait until the
        strobes space out or the entry expires.
-   * - Jet trigger processor: a raised alignment latency repeats crossings
-     - ``ALIGN`` can be written only while the block is disabled, but a
-       disable shorter than the increase of A lets the next enable process
-       again the crossings processed just before the disable. Each gets a
-       second record in the record ring and a second set of real-time words,
-       out of crossing order, and a fragment holds the record that the ring
-       has when the readout takes it
-       (``test_jtp_findings::test_raised_alignment_reprocesses``, 7 crossings
-       repeated after a change from 4 to 12). This follows the specification
-       as written, which does not meet the target of exactly one record a
-       crossing in crossing order. Starting no processing after an enable for
-       a crossing at or before the last one processed needs a change of the
-       specification and the timing unit.
    * - Jet trigger processor: jet position of a narrow deposit
      - A jet is placed where S3 is a local maximum, and equal S3 values are
        ordered by position alone, as the specification states. A single tower

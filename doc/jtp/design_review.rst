@@ -166,4 +166,5 @@ Review of the specification
        crossing only moves forward and that the readout sees records written
        in crossing order.
      - ``test_jtp_findings::test_raised_alignment_reprocesses``,
+       ``test_jtp_top_realign``,
        ``test_jtp_front_unit::test_jtp_timing`` (``ALIGN`` from 3 to 14)

@@ -87,10 +87,10 @@ async def limit_below_score_in_quarantine(dut):
 @cocotb.test()
 async def raised_alignment_reprocesses(dut):
     # The alignment latency goes from 4 to 12 while the block is disabled, and a link is disabled
-    # meanwhile. The next enable processes again the crossings processed just before the disable,
-    # without that link. An accept for one of them waits behind an accept of the current crossing,
-    # so the readout takes it after the second record was written, and ships the record held in
-    # the ring at that time.
+    # meanwhile. The strobes after the enable name crossings processed before the disable and
+    # start nothing, so every crossing has one record and one set of real-time words, in crossing
+    # order. An accept for a crossing processed just before the disable comes after the enable and
+    # is before the first crossing processed since, so it expires.
     bench = JtpBench(dut, Scenario(seed=311, delays=[1] * 16))
     await bench.bring_up()
     timing = bench.timing
@@ -108,8 +108,11 @@ async def raised_alignment_reprocesses(dut):
     await bench.run_until_crossing(started + 40)
     await bench.drain()
     bcids = [words[0] & 0xFFF for _, words in bench.rt.records]
-    repeated = sorted({bcid for index, bcid in enumerate(bcids) if bcid in bcids[:index]})
-    dut._log.info(f"real-time records sent twice, as the processing schedule gives them: BCIDs {repeated}")
+    orbit = bench.model.orbit
+    steps = [index for index in range(1, len(bcids)) if bcids[index] != (bcids[index - 1] + 1) % orbit]
+    if len(bcids) < 40 or steps:
+        shown = [(bcids[index - 1], bcids[index]) for index in steps[:4]]
+        bench.error(f"{len(bcids)} real-time records, not one a crossing in crossing order at {shown}")
     bench.finish(minimum_fragments=2)
 
 
