@@ -129,7 +129,7 @@ enable is clear, a strobe starts no processing.
 
 No crossing is processed twice. A strobe starts no processing when n is at or
 before the crossing P whose processing started last, where n and P are
-compared by the strobes taken between their starts and not modulo 2^16. While
+counted in strobes from reset, without the modulo 2^16 wrap. While
 the enable stays set n steps by one a strobe, so this happens only after
 ``ALIGN`` was raised during a disable shorter than the raise, for at most 14
 strobes. Those strobes send no real-time words and write no record, so the
