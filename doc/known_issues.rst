@@ -128,16 +128,23 @@ flags, two after an irregular strobe and one after a link joins.
        of a swap, as they read ``STATUS``, because it still reads 1 in the
        cycle after the swap's strobe.
    * - Jet trigger processor: readout timing judged within bounds
-     - The specification leaves open when the readout takes an entry. The
-       system model of ``dv/jtp`` assumes that the readout takes an entry
-       within 16 cycles of the first cycle in which it could, after the ring
-       reads of the previous fragment (at most three cycles a word), and that
-       the output holds at most four words beyond its 64-word FIFO. Busy, the
-       queue level in ``STATUS``, drops on a full queue and expiry near the
-       ring's reach are judged only where these bounds decide them, and an
-       accept that may have met a full queue is settled by the next header.
-       Counters, sticky bits and status fields are accepted within four
-       cycles of their event. The bound of three cycles a word is derived for
+     - The specification fixes that a fragment's ring reads start in the
+       cycle after its take at one a cycle at most, that a counter follows
+       its event within four cycles and that ``busy_o`` follows its
+       conditions within three, and the system model of ``dv/jtp`` uses
+       these figures. It leaves open when the readout takes an entry, how
+       long the ring reads take, how many words the output holds beyond its
+       FIFO, and when sticky bits and status fields follow their events. The
+       model assumes that the readout takes an entry within 16 cycles of the
+       first cycle in which it could, after the ring reads of the previous
+       fragment (at most three cycles a word), and that the output holds at
+       most four words beyond its 64-word FIFO. Sticky bits and status fields
+       are accepted within four cycles of their event, and the busy bit of
+       ``STATUS`` as any value of ``busy_o`` in the eight cycles up to the
+       read. Busy, the queue level in ``STATUS``, drops on a full queue and
+       expiry near the ring's reach are judged only where these bounds decide
+       them, and an accept that may have met a full queue is settled by the
+       next header. The bound of three cycles a word is derived for
        strobes eight cycles apart. Strobes two cycles apart leave links 0 and
        1 no free ring cycle, so a fragment's reads of them wait until the
        strobes space out or the entry expires.
@@ -164,6 +171,14 @@ flags, two after an irregular strobe and one after a link joins.
        S3 values by the centre tower first would place the jet on the
        deposit and needs a change of the specification, the window engine
        and the model.
+   * - Jet trigger processor: a disable longer than the crossing counter
+     - A strobe after an enable starts nothing for a crossing at or before
+       the latest one started, compared by the strobes taken since and not
+       modulo 2^16. No test disables the block for 32,767 crossings or more
+       (about 262,000 cycles), beyond which a signed comparison modulo 2^16
+       would skip the strobes after the enable. At the pace of the other
+       top-level tests such a run takes about three minutes, and the timing
+       unit's own test would be the place for it.
    * - Gate-level test not repeated (``make gl-test``)
      - It passed on the layout build's netlist from before the RAM read hold
        registers were removed, and takes about an hour, so it has not been
