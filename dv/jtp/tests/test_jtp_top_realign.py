@@ -4,6 +4,7 @@ from jtp.model.jtp_model import (
     BANK_BASE,
     BANK_STRIDE,
     CTRL_ENABLE,
+    LINK_CTRL,
     REG_ALIGN,
     REG_CTRL,
     REG_INVALID,
@@ -21,10 +22,11 @@ ORBIT = 40
 
 @cocotb.test()
 async def skipped_strobes(dut):
-    # ALIGN goes from 4 to 12 across a disable of a few crossings, with a swap armed for the
-    # BCID of a crossing that a skipped strobe names, and an ignored and an early strobe among
-    # the skipped ones. The swap waits an orbit for the BCID to come again. Accepts name the
-    # last crossing processed before the disable, the one after it and the current one.
+    # ALIGN goes from 4 to 12 across a disable of a few crossings, in which link 5 is disabled
+    # and a swap is armed for the BCID of a crossing that a skipped strobe names, with an ignored
+    # and an early strobe among the skipped ones. The swap waits an orbit for the BCID to come
+    # again. Accepts after the enable name the last crossing processed before the disable, the
+    # one after it and the current one.
     bench = JtpBench(dut, Scenario(seed=331, orbit=ORBIT, first_bcid=10, delays=[1] * 16, ready_probability=0.8))
     bench.check_sent = False
     await bench.bring_up()
@@ -36,7 +38,18 @@ async def skipped_strobes(dut):
     await bench.wait_bank_writable(idle)
     await bench.write(BANK_BASE + BANK_STRIDE * idle + 0x04, 77)
     await bench.write(BANK_BASE + BANK_STRIDE * idle + 0x00, 9)
+
+    # accepts for crossings processed before the disable, held behind a stopped output until
+    # the strobes that start nothing are past, so their fragments read the record ring after them
+    released = bench.cycle + 8 * 26
+    bench.sink.hold(bench.cycle, released)
+    held = bench.plan_from(1)
+    for index in range(5):
+        timing.request(held + index, held + index - 6, force=True)
+    await bench.run_until_crossing(held + 5)
+
     await bench.set_ctrl(False)
+    await bench.write(bench.link_address(5, LINK_CTRL), 0x4 | bench.delays[5] << 8)
     offset = timing.crossing - model.crossing
     last = model.last_started
     processing = [record for record in model.records + model.in_flight if record.crossing == last][-1]
@@ -62,6 +75,11 @@ async def skipped_strobes(dut):
     await bench.read(REG_SWAP_CTRL)
     await bench.run_until_crossing(enabled + ORBIT + 16)
     await bench.read(REG_SWAP_CTRL)
+
+    # the fifth held fragment cannot fit beside four others, so it is taken after the release
+    resumed = [record.start for record in model.records if record.crossing == (last + 1) % (1 << 16)]
+    if not resumed or resumed[0] >= released or model.entries[4].outcome != "full":
+        bench.error(f"first start after the enable at {resumed}, output released at {released}, held outcomes {[entry.outcome for entry in model.entries[:5]]}")
 
     swapped = [record for record in model.records if record.bank == idle and record.start > enable_cycle]
     dut._log.info(f"ALIGN 12: {model.skipped} strobes started nothing")
@@ -90,7 +108,7 @@ async def skipped_strobes(dut):
 
     await bench.drain()
     await bench.check_counters()
-    bench.finish(minimum_fragments=9)
+    bench.finish(minimum_fragments=14)
 
 
 async def reset_and_enable(bench: JtpBench):
