@@ -690,7 +690,7 @@ class JtpModel:
 
     def expire_unstarted(self, cycle: int):
         for entry in self.queue:
-            if entry.expired_cycle is None and (self.last_started is None or self.first_processed is None or before(self.last_started, entry.crossing)):
+            if entry.expired_cycle is None and (self.last_started is None or before(self.last_started, entry.crossing)):
                 self.mark_expired(entry, cycle, True)
 
     # strobes

@@ -357,3 +357,29 @@ def test_lowered_or_kept_alignment_skips_nothing():
         assert crossings == list(range(80, 97)) + list(range(first, 111))
         early, served = model.entries
         assert early.certain_expiry and served.expired_cycle is None and served.record_cycle is not None
+
+
+
+def test_disable_among_skipped_strobes():
+    # an accept for crossing 95 queued before the disable keeps its record when the block is
+    # disabled again among the strobes that start nothing, while one for 103, queued after the
+    # enable, expires because its processing has not started
+    script = Script()
+    script.delays = [1] * 16
+    for link in range(16):
+        script.write(LINK_BASE + 0x40 * link + LINK_CTRL, 0x105)
+    script.write(REG_CTRL, CTRL_ENABLE | CTRL_TOWERS)
+    script.run(8 * 99 + 4 - script.cycle)
+    script.run(1, accept_at={script.cycle + 1: script.bcid_of(95)})
+    script.run(8 * 100 + 2 - script.cycle)
+    script.write(REG_CTRL, CTRL_TOWERS)
+    script.write(REG_ALIGN, 12)
+    script.write(REG_CTRL, CTRL_ENABLE | CTRL_TOWERS)
+    script.run(8 * 103 + 3 - script.cycle)
+    script.run(1, accept_at={script.cycle + 1: script.bcid_of(103)})
+    model = script.model
+    assert model.first_processed is None and model.skipped > 0
+    script.write(REG_CTRL, CTRL_TOWERS)
+    started, waiting = model.entries
+    assert started.crossing == 95 and started.expired_cycle is None and started.record_cycle is not None
+    assert waiting.crossing == 103 and waiting.certain_expiry

@@ -160,9 +160,52 @@ async def resets_near_starts(dut):
     bench.finish(minimum_fragments=8)
 
 
+@cocotb.test()
+async def disable_among_skipped(dut):
+    # Accepts for crossings processed before a disable wait behind a stopped output. ALIGN goes
+    # from 4 to 12, and the block is disabled again among the strobes that start nothing. Their
+    # crossings' processing has started, so they keep their records, while an accept queued
+    # after the enable expires at the second disable.
+    bench = JtpBench(dut, Scenario(seed=335, delays=[1] * 16, ready_probability=0.9))
+    await bench.bring_up()
+    timing = bench.timing
+    model = bench.model
+    await bench.run_until_crossing(timing.crossing + 12)
+    released = bench.cycle + 8 * 24
+    bench.sink.hold(bench.cycle, released)
+    held = bench.plan_from(1)
+    for index in range(5):
+        timing.request(held + index, held + index - 6, force=True)
+    await bench.run_until_crossing(held + 5)
+
+    await bench.set_ctrl(False)
+    await bench.write(REG_ALIGN, 12)
+    await bench.set_ctrl(True)
+    enabled = timing.crossing
+    timing.request(enabled + 1, enabled + 1, force=True)
+    await bench.run_until_crossing(enabled + 2)
+    if model.first_processed is not None or model.skipped == 0:
+        bench.error(f"the second disable came after the first start ({model.skipped} strobes started nothing)")
+    await bench.set_ctrl(False)
+    await bench.run_until_crossing(timing.crossing + 1)
+    await bench.set_ctrl(True)
+    await bench.run_until_crossing(timing.crossing + 30)
+    await bench.drain()
+    await bench.check_counters()
+    outcomes = [entry.outcome for entry in model.entries]
+    dut._log.info(f"outcomes {outcomes}")
+    if outcomes != ["full"] * 5 + ["expired"]:
+        bench.error(f"outcomes {outcomes}, the case expects five whole fragments and one expired")
+    bench.finish(minimum_fragments=6)
+
+
 def test_realign():
     run_jtp("test_jtp_top_realign", "skipped_strobes", DEFAULT)
 
 
 def test_realign_resets():
     run_jtp("test_jtp_top_realign", "resets_near_starts", DEFAULT)
+
+
+def test_realign_second_disable():
+    run_jtp("test_jtp_top_realign", "disable_among_skipped", DEFAULT)
