@@ -44,6 +44,13 @@ feature is missing, and no data corruption or hang is known.
        which is still joining, is normally left out of it. The reference
        model ignores accepts before the first strobe, and no test sends
        one. The specification needs a rule for this case.
+   * - Rejoin after a lowered rejoin count (found by reading the design)
+     - The link ingress tests the rejoin count in every cycle, while the
+       model tests it only at strobes. A rejoin count written below the clean
+       run of a quarantined link therefore rejoins it up to one crossing
+       earlier than the model predicts. The specification does not say
+       whether the test is made only at strobes. No test lowers the count in
+       that state, so no run has shown the difference.
    * - Short rate run in ``make test`` (``test_top_targets::test_rate``,
        reported as expected to fail when the latency is above the target)
      - The short run measures 661 cycles at the 99.9th percentile over 1,009
@@ -87,17 +94,6 @@ feature is missing, and no data corruption or hang is known.
        packer, the registers, the coefficient store, the event builder and
        the multiply-accumulate and energy stages were not laid out. An earlier layout of the whole layout build stopped in clock
        tree synthesis.
-   * - Jet trigger processor: arming the swap right after a swap
-       (``test_jtp_top_collisions::test_writes_near_swap[arm-1]``, failing,
-       marked expected to fail)
-     - A write of ``SWAP_CTRL`` with bit 0 set that completes in the cycle
-       after the strobe that made a swap is lost. The arm reads 0 afterwards
-       and the swap named by ``SWAP_BCID`` is not made again one orbit
-       later, although the specification clears the arm only at the swap,
-       in the strobe's own cycle. The same write one cycle earlier or later
-       is kept. The tests read the arm in ``SWAP_CTRL`` within four cycles
-       of a swap, as they read ``STATUS``, because it still reads 1 in the
-       cycle after the swap's strobe.
    * - Jet trigger processor: readout timing judged within bounds
      - The specification fixes that a fragment's ring reads start in the
        cycle after its take at one a cycle at most, that a counter follows

@@ -402,6 +402,7 @@ module sch_jtp_regs
   logic write_link_active;
   logic refused_now;
   logic write_ok;
+  logic arm_write;
   logic clear_counters;
 
   assign write_link_active = active_now[write_link[LinkIdxW-1:0]];
@@ -414,6 +415,7 @@ module sch_jtp_regs
       (delay_change_q && write_link_active);
   assign write_ok = respond_q && write_q && !error_q && !refused_now;
   assign clear_counters = write_ok && (target_q == TargetCtrl) && wdata_q[1];
+  assign arm_write = write_ok && (target_q == TargetSwapCtrl) && wdata_q[0];
 
   assign pready_o = respond_q;
   assign prdata_o = rdata_q;
@@ -450,11 +452,11 @@ module sch_jtp_regs
         endcase
       end
 
-      // an arm written in the cycle of the swap finds the swap already armed, so the swap clears it
-      if (swap_taken_i) begin
-        global_ctrl_q.swap_armed <= 1'b0;
-      end else if (write_ok && (target_q == TargetSwapCtrl) && wdata_q[0]) begin
+      // the swap reaches the registers a cycle after its strobe, so an arm written then wins
+      if (arm_write) begin
         global_ctrl_q.swap_armed <= 1'b1;
+      end else if (swap_taken_i) begin
+        global_ctrl_q.swap_armed <= 1'b0;
       end
     end
   end
@@ -668,8 +670,10 @@ module sch_jtp_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) waiting |=> pready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> psel_i && penable_i);
 
-  // swaps only while armed
+  // swaps only while armed, and the arm drops with the swap unless written again
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap_taken_i |-> global_ctrl_q.swap_armed);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   swap_taken_i && !arm_write |=> !global_ctrl_q.swap_armed);
 
   // the build's configuration rules hold after every write
   assert property (@(posedge clk_i) disable iff (!rst_ni) global_ctrl_q.align != '0);

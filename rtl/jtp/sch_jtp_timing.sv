@@ -541,9 +541,7 @@ module sch_jtp_timing
   // an entry on its way in holds its reservation
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_valid |-> queue_level != '0);
 
-  // The registers must drop the arm with the swap, or the same BCID would swap back an orbit
-  // later, and must keep ALIGN while enabled, or crossings would be skipped with no expiry.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) swap_taken_o |=> !ctrl_i.swap_armed);
+  // ALIGN must hold while enabled, or crossings would be skipped with no expiry
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.enable |-> $stable(ctrl_i.align));
 
 endmodule

@@ -225,21 +225,12 @@ NEAR_SWAP = (
 for _kind, _offset in NEAR_SWAP:
     globals()[near_swap_name(_kind, _offset)] = near_swap_test(_kind, _offset)
 
-REARM_LOST = pytest.mark.xfail(
-    reason="known issue: an arming write that completes in the cycle after the swap's strobe is lost",
-    strict=True,
-)
-
-
 @pytest.mark.parametrize("testcase", ["sticky_and_counters", "orbit_writes_at_wrap", "ctrl_writes_at_accepts", "swap_meets_arm"])
 def test_collisions(testcase):
     run_jtp("test_jtp_top_collisions", testcase, DEFAULT)
 
 
-@pytest.mark.parametrize(
-    "kind,offset",
-    [pytest.param(kind, offset, marks=REARM_LOST) if (kind, offset) == ("arm", 1) else (kind, offset) for kind, offset in NEAR_SWAP],
-)
+@pytest.mark.parametrize("kind,offset", NEAR_SWAP)
 def test_writes_near_swap(kind, offset):
     run_jtp("test_jtp_top_collisions", near_swap_name(kind, offset), DEFAULT)
 
