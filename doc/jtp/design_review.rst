@@ -168,3 +168,14 @@ Review of the specification
      - ``test_jtp_findings::test_raised_alignment_reprocesses``,
        ``test_jtp_top_realign``,
        ``test_jtp_front_unit::test_jtp_timing`` (``ALIGN`` from 3 to 14)
+   * - 14
+     - A swap is made at the strobe of cycle s, and a write of ``SWAP_CTRL``
+       with bit 0 set completes in cycle s + 1. The swap reaches the
+       registers one cycle after its strobe, where its clear took priority
+       over the write, so the arm was lost and no second swap was made one
+       orbit later.
+     - medium
+     - An arm written in the cycle in which the swap reaches the registers
+       wins over the swap's clear, and an assertion checks that the arm drops
+       with every swap that meets no such write.
+     - ``test_jtp_top_collisions::test_writes_near_swap[arm-1]``
