@@ -81,19 +81,17 @@ feature is missing, and no data corruption or hang is known.
        more would remove the gap and needs a change of the specification.
    * - Layout of the units not complete (``make pnr`` fails)
      - The whole block is laid out unit by unit, because its layout build
-       (4 links, 6 channels, W = 5, one pipeline) synthesizes to 293,370
+       (4 links, 6 channels, W = 5, one pipeline) synthesizes to 295,270
        cells and the build machine routes about 60,000. Of the 13 units the
-       scheduler, the link ingress and the feeder pass, the scheduler in its
-       version from before the second grant of a link. The phase stage
+       scheduler, the link ingress, the feeder, the trigger synchronizer and
+       the quality stage pass from the RTL as it stands. The phase stage
        misses hold at the fast corner by 3.8 ps on its registered output
-       ``valid_o`` (``make pnr-unit-phase``), in its one run, made with a
-       hold margin of 20 ps before the margin was raised to 50 ps. The
-       quality stage, the trigger synchronizer and the output arbiter were
-       stopped in detailed routing. All three had no overflow and positive
-       setup and hold slack at both corners after global routing. The
-       packer, the registers, the coefficient store, the event builder and
-       the multiply-accumulate and energy stages were not laid out. An earlier layout of the whole layout build stopped in clock
-       tree synthesis.
+       ``valid_o`` (``make pnr-unit-phase``), in its one run, made with the
+       former hold margin of 20 ps. The multiply-accumulate stage was stopped
+       in detailed routing. The output arbiter, the packer, the registers, the
+       coefficient store, the event builder and the energy stage have no
+       routed result of their current RTL. An earlier layout of the whole
+       layout build stopped in clock tree synthesis.
    * - Jet trigger processor: readout timing judged within bounds
      - The specification fixes that a fragment's ring reads start in the
        cycle after its take at one a cycle at most, that a counter follows

@@ -342,7 +342,7 @@ Layout
 The block is laid out unit by unit, because no build of the whole block fits
 a layout run on the build machine. At its layout build (4 links, 6 channels,
 a maximum window of 5, 10-bit samples, one pipeline, 64-word record and raw
-FIFOs) the block synthesizes to 293,370 cells in ``make synth-layout``
+FIFOs) the block synthesizes to 295,270 cells in ``make synth-layout``
 (301,380 before the RAM wrappers lost their read hold registers), while a
 machine with 24 GB routes about 60,000 cells, and a run of that size takes
 about 18 GB. The filter pipeline alone is about 123,000 cells at this size, so
@@ -401,51 +401,47 @@ standard cells of the routed design without fillers and tap cells, and the
 area is that of the standard cells and macros. Slack is the worst at each
 corner in picoseconds, from the routed design with its extracted parasitics.
 Every routed unit has all its nets routed, no router DRC violation and no
-global route overflow.
+global route overflow. Every unit ran with a hold margin of 50 ps except the
+phase stage, whose one run used 20 ps.
 
 ==========  ======  ======================  ==========  ========  =======  ========  =======  ===========
 Unit        Cells   Macros                  Area (um2)  WC setup  WC hold  BC setup  BC hold  Result
 ==========  ======  ======================  ==========  ========  =======  ========  =======  ===========
-scheduler   2,934   none                    307         +1,399.1  +86.0    +1,940.0  +7.6     pass
-ingress     3,547   2 ``fakeram_256x64``    1,816       +1,709.7  +67.6    +1,813.9  +29.0    pass
+scheduler   3,151   none                    325         +1,475.5  +104.0   +1,975.6  +35.6    pass
+ingress     3,843   2 ``fakeram_256x64``    1,852       +1,725.9  +67.5    +1,811.0  +26.0    pass
 feeder      5,370   none                    750         +2,101.7  +99.0    +2,245.7  +30.2    pass
+sync        20,963  none                    2,467       +1,562.8  +89.8    +2,175.3  +15.6    pass
+quality     49,518  none                    5,429       +1,356.3  +88.9    +1,934.1  +23.3    pass
 phase       16,097  none                    1,989       +1,872.0  +56.0    +2,162.9  -3.8     hold missed
 ==========  ======  ======================  ==========  ========  =======  ========  =======  ===========
 
-The scheduler and the phase stage ran with a hold margin of 20 ps, before it
-was raised to 50 ps, and the other units with 50 ps. The scheduler was laid
-out before the change of ``sch_scheduler.sv`` that lets a link hold a second
-grant, so its result is that of the previous scheduler and must be repeated.
-The numbers of ``make synth-layout`` also predate that change and the matching
-change of the event builder. The ingress ran on the RAM
-wrappers without read hold registers, and the scheduler, feeder and phase stage
-contain no RAM. The phase stage misses hold at the fast corner by 3.8 ps on
-one endpoint (TNS -3.8 ps), its registered output ``valid_o``, which its 91 ps
-clock tree launches before the 150 ps of the port constraint (see Port timing
-below). It was laid out once.
+The scheduler, the link ingress, the feeder and the trigger synchronizer were
+laid out from the RTL as it stands. The feeder's source has changed since
+only in its comments.
+The synchronizer's count includes the hold buffers on its input paths, so it
+is well above the 11,703 cells of its synthesized netlist.
+The quality stage was synthesized from RTL that differs from today's only in
+package constants that it does not use. Its run was stopped once in
+detailed routing and resumed from its saved global routing.
 
-The quality stage (49,180 cells as synthesized, with a core of 17,971 um2)
-was stopped in detailed routing, whose pin access had not finished after 17
-minutes on the shared machine, to free its cores for smaller units. After
-global routing it had no overflow, and with parasitics estimated from global
-routing its worst setup slack over both corners was +1,323.8 ps and its worst
-hold slack +50.4 ps, at BC. It has no routed result.
+The phase stage misses hold at the fast corner by 3.8 ps on one endpoint
+(TNS -3.8 ps), its registered output ``valid_o``, which its 91 ps clock tree
+launches before the 150 ps of the port constraint (see Port timing below). It
+was laid out once, with the former hold margin of 20 ps and before its
+assertions changed, which do not reach the netlist.
 
-The trigger synchronizer and the output arbiter were stopped after about 20
-minutes of detailed routing, so they have no routed result. Both
-ran on the RAM wrappers without read hold registers. After global routing
-neither had overflow, and with estimated parasitics the worst setup slack over
-both corners was +1,873.5 ps for the synchronizer and +1,217.9 ps for the
-arbiter, and the worst hold slack at BC +48.7 ps and +50.3 ps. An earlier
-layout of the output arbiter at the same size passed, through a wrapper that
-the unit build replaces and with the RAM wrappers that still held their read
-word: 19,460 cells and 16 ``fakeregfile_64x64``, worst setup slack +1,294.7 ps
-at WC, worst hold slack +23.3 ps at BC, every net routed and no DRC
-violation.
+The multiply-accumulate stage was stopped in detailed routing after about
+25 minutes, to free the machine for the test suite, and has no routed
+result. The output arbiter has no routed result of its current RTL. An
+earlier layout of it at the same size passed, through a wrapper that the unit
+build replaces and with the RAM wrappers that still held their read word:
+19,460 cells and 16 ``fakeregfile_64x64``, worst setup slack +1,294.7 ps at
+WC, worst hold slack +23.3 ps at BC, every net routed and no DRC violation.
 
 The other units were not laid out. Their sizes as synthesized in
 ``make synth-layout`` are below, with their submodules and macros counted as
-cells.
+cells. They predate the latest changes of the event builder and the
+coefficient store.
 
 ==========  ======  ================================================
 Unit        Cells   Macros
@@ -481,10 +477,12 @@ Whole block at the layout size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth-layout`` synthesizes the whole layout build through the wrapper
-``syn/sch_layout_top.sv``, for the gate-level runs below. It gives 293,370
-cells, 32 of them macros (16 ``fakeregfile_64x64``, 8 ``fakeram_256x64``, 4
-``fakeram7_256x256``, 4 ``fakeram7_256x32``), and 59,732 um2 of area, of which
-12,551 um2 are flops. The filter pipeline is about 123,000 cells (energy
+``syn/sch_layout_top.sv``, for the gate-level runs below. Its last run, on
+the RTL before the review fixes of the link ingress, trigger synchronizer,
+event builder and coefficient store (see ``doc/design_review.rst``), gave
+295,270 cells, 32 of them macros (16 ``fakeregfile_64x64``, 8
+``fakeram_256x64``, 4 ``fakeram7_256x256``, 4 ``fakeram7_256x32``), and
+59,982 um2 of area, of which 12,558 um2 are flops. The filter pipeline is about 123,000 cells (energy
 31,651, multiply-accumulate 26,810, quality 49,064, phase with the reciprocal
 16,057) and the four derandomizers held in flops are about 54,000.
 

@@ -155,9 +155,10 @@ SymbiYosys, eqy, Python 3.11 and cocotb 2.1, and for the targets outside
 | `make jtp-synth` | ASAP7 synthesis of the jet trigger processor's default build and setup timing at the slow corner |
 
 Tests and mutants run `JOBS` at a time, the number of cores unless given.
-`bash .ci/run` took 30 minutes on eight cores: 238 tests passed and 3 are
-expected failures (listed in `doc/known_issues.rst`), and the 60 mutants of
-both tables were caught, proved equivalent or waived as their tables say.
+`bash .ci/run` took about 75 minutes on eight cores that it shared with
+layout runs: 354 tests passed and 2 are expected failures (listed in
+`doc/known_issues.rst`), and the 60 mutants of both tables were caught, proved
+equivalent or waived as their tables say.
 
 ## Measured results
 
@@ -179,9 +180,9 @@ Details are in `doc/accuracy.rst`, `doc/performance.rst` and
 | Other links' latency with one bad link, output at 50% | within 20% | within 0.5% | `make isolation` |
 | Output shares with one bad link | within 5% of equal | within 0.16% | `make isolation` |
 | Scheduler shares, weights 2, 1, 1, 1, four links | within 5% of the weights | weight 2: 0.400 on one pipeline, 0.391 on two; weight 1: 0.196 to 0.207 on two | `make test` |
-| Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +299.2 ps as synthesized, +1,404.6 ps after buffering high-fanout nets | `make synth` |
+| Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +299.2 ps as synthesized, +1,404.6 ps after buffering high-fanout nets, before the review fixes of the link ingress, trigger synchronizer, event builder and coefficient store | `make synth` |
 | Cells, flops, macros and area, full size | | 687,137 cells, 59,112 flops, 148 macros, 182,191 um^2 | `make synth` |
-| Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 3 of 13 units pass (link ingress, feeder, and the scheduler from before its second-grant change), the phase stage misses hold by 3.8 ps at BC, 3 units not finished routing, 6 not laid out | `make pnr` |
+| Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 5 of 13 units pass from today's RTL (scheduler, link ingress, feeder, trigger synchronizer, quality stage), the phase stage misses hold by 3.8 ps at BC in its one run, the multiply-accumulate stage was stopped in routing, 6 units have no routed result | `make pnr` |
 | Top-level test on the synthesized layout netlist | pass | pass, random traffic at the smallest build, 240 fragments bit-exact, on the netlist before the RAM read hold registers were removed (not run since) | `make gl-test` |
 | Control outputs after reset from x | known | every control output known in reset and 200 cycles after, on the netlist of `make synth-layout` | `make gl-reset` |
 | Line and branch coverage of the RTL, cover points | 90%, every point | 100.0% of lines, 99.7% of branches, 34 of 34 cover points | `make coverage` |
@@ -193,7 +194,7 @@ maximum window of 9.
 
 The block is laid out unit by unit, each unit alone at the layout build (4
 links, 6 channels, maximum window 5, 10-bit samples, one pipeline), because
-the whole layout build synthesizes to 293,370 cells (301,380 with the former
+the whole layout build synthesizes to 295,270 cells (301,380 with the former
 RAM read hold registers) and a build machine with 24 GB routes about 60,000.
 `make synth-layout` synthesizes the whole layout build, and its netlist is the
 one that `make gl-test` and `make gl-reset` simulate. The results of each unit
@@ -209,9 +210,9 @@ Details are in `doc/jtp/performance.rst`.
 | Readout at 1 MHz with tower readout, 99.9th percentile | 200 cycles | 89 cycles over 2,596 accepts, longest 94 | `make jtp-rate` |
 | Busy at 1 MHz | none | none | `make jtp-rate` |
 | Isolation: one link erroring then quarantined, output at 50% | records equal the model with the link zeroed, latency unchanged, no accept lost | met: 80,042 records equal to the model, latency 27 cycles before and after, 2,035 of 2,035 accepts whole | `make jtp-isolation` |
-| Setup slack at 320 MHz, slow corner, default build, before placement | 0 or more | +1,584.7 ps as synthesized, +1,755.3 ps after buffering | `make jtp-synth` |
+| Setup slack at 320 MHz, slow corner, default build, before placement | 0 or more | +1,584.7 ps as synthesized, +1,755.3 ps after buffering, before the review changes of the readout, timing, register and link ingress units | `make jtp-synth` |
 | Cells, flops, macros and area, default build | | 207,028 cells, 26,425 flops, 38 macros, 83,610 um^2 | `make jtp-synth` |
-| Records and fragments against the model | bit-exact | bit-exact in every top-level test, at 16/6, 8/4 and 16/8 links/top-K | `make test` |
+| Records and fragments against the model | bit-exact | bit-exact in every top-level test, at 16/6, 8/4, 16/8, 8/8, 16/4, 10/5, 12/7 and 14/5 links/top-K | `make test` |
 | Mutants caught | 30, at most 2 waived | 29 killed, 1 waived (a row that did not build was replaced) | `make mutants` |
 
 ## Known issues
