@@ -53,15 +53,15 @@ Results
 
 The figures below were measured in one ``bash .ci/run`` of the released
 design, whose ``make ci`` runs ``make test COVERAGE=1`` and then
-``make coverage``. The suite gave 105 passed tests and 3 expected failures in
-96 simulation runs.
+``make coverage``. The suite gave 354 passed tests and 2 expected failures in
+130 simulation runs.
 
 =============================  =======  =======  ======  ======
 Measure                        Covered    Total   Share  Target
 =============================  =======  =======  ======  ======
-Line points                      1,447    1,447  100.0%     90%
-Branch points                    2,117    2,124   99.7%     90%
-Cover points                        34       34    100%    100%
+Line points                      1,480    1,482   99.9%     90%
+Branch points                    2,393    2,402   99.6%     90%
+Cover points                        34       35     97%    100%
 =============================  =======  =======  ======  ======
 
 Verilator also prints a user figure of 64 of 69 (92.8%). It counts each cover
@@ -135,8 +135,8 @@ event_id_jump                   ``sch_trigger_sync``   a queued accept whose eve
 bank_swap                       ``sch_trigger_sync``   an accept that takes the other bank                                      25
 irregular_strobe                ``sch_trigger_sync``   an irregular strobe                                                      10
 window_before_irregular_strobe  ``sch_trigger_sync``   an event whose window starts before an irregular strobe                  53
-joining_link_left_out           ``sch_trigger_sync``   an event that leaves out a joining link, window before its S_l      not run
-joining_link_live               ``sch_trigger_sync``   an event that includes a joining link                               not run
+joining_link_left_out           ``sch_trigger_sync``   an event that leaves out a joining link, window before its S_l        302
+joining_link_live               ``sch_trigger_sync``   an event that includes a joining link                               5,002
 second_frame_in_crossing        ``sch_link_ingress``   a crossing closed after a second frame                                  768
 bcid_mismatch_row               ``sch_link_ingress``   a row written BCID-mismatched                                         2,477
 quarantine_on_score             ``sch_link_ingress``   quarantine on the error score                                            65
@@ -164,8 +164,9 @@ counter_clear_meets_increment   ``sch_regs``           a counter clear in the cy
 sticky_set_meets_clear          ``sch_regs``           a sticky bit set in the cycle of its clear                                1
 ==============================  =====================  ================================================================  =========
 
-Every cover point of that run was hit. The two joining points replaced a point
-on the end of joining at an accept when that rule was dropped, and they have
-not yet been through ``make coverage``. Quarantine on the stuck limit, the window copied
+Every cover point of that run but ``window_at_oldest_row`` was hit, and that
+one is waived in ``dv/coverage/report.py`` and listed in
+``doc/known_issues.rst``. The two joining points replaced a point on the end
+of joining at an accept when that rule was dropped. Quarantine on the stuck limit, the window copied
 from the oldest row, the counter clear that meets an increment and the sticky
 bit set in the cycle of its clear were hit once each.

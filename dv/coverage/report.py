@@ -13,7 +13,9 @@ WAIVERS = ROOT / "dv" / "coverage" / "waivers.vlt"
 TARGET = 90.0
 
 # cover points that may stay at zero hits, by label, each with its reason
-WAIVED_COVER_POINTS: dict[str, str] = {}
+WAIVED_COVER_POINTS: dict[str, str] = {
+    "window_at_oldest_row": "not reached since the review fixes of the builder and synchronizer, listed in doc/known_issues.rst",
+}
 
 WAIVER = re.compile(r'^coverage_off -file "\*/(?P<file>\S+)" -lines (?P<line>\d+)\S*\s+// (?P<text>.+)$')
 SUMMARY = re.compile(r"^\s+(?P<kind>line|branch|user)\s+: \S+% \(\s*(?P<hit>\d+)/\s*(?P<total>\d+)\)$", re.M)

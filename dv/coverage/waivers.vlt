@@ -6,7 +6,7 @@ coverage_off -file "*/dv/tb/*"
 coverage_off -file "*/dv/coverage/*"
 
 // size functions of the build parameters, evaluated only during elaboration
-coverage_off -file "*/rtl/sch_pkg.sv" -lines 77-99  // function automatic int unsigned sch_samples_w(sch_cfg_t cfg);
+coverage_off -file "*/rtl/sch_pkg.sv" -lines 79-101  // function automatic int unsigned sch_samples_w(sch_cfg_t cfg);
 
 // the APB state takes only the three values of apb_state_e
 coverage_off -file "*/rtl/sch_regs.sv" -lines 528  // default: state <= ApbIdle;

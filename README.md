@@ -185,7 +185,7 @@ Details are in `doc/accuracy.rst`, `doc/performance.rst` and
 | Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 5 of 13 units pass from today's RTL (scheduler, link ingress, feeder, trigger synchronizer, quality stage), the phase stage misses hold by 3.8 ps at BC in its one run, the multiply-accumulate stage was stopped in routing, 6 units have no routed result | `make pnr` |
 | Top-level test on the synthesized layout netlist | pass | pass, random traffic at the smallest build, 240 fragments bit-exact, on the netlist before the RAM read hold registers were removed (not run since) | `make gl-test` |
 | Control outputs after reset from x | known | every control output known in reset and 200 cycles after, on the netlist of `make synth-layout` | `make gl-reset` |
-| Line and branch coverage of the RTL, cover points | 90%, every point | 100.0% of lines, 99.7% of branches, 34 of 34 cover points | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 90%, every point | 99.9% of lines, 99.6% of branches, 34 of 35 cover points (one waived and listed) | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer and arbiter) | proved | 6 of 6 by unbounded induction | `make formal` |
 | Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
 
