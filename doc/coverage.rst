@@ -146,7 +146,7 @@ rejoin_after_clean_run          ``sch_link_ingress``   a rejoin after the clean 
 joining_ends_by_age             ``sch_link_ingress``   joining ended 1,024 crossings after the clean-since crossing              4
 window_overwritten              ``sch_event_builder``  a window lost because its rows were overwritten                          14
 window_expired_in_queue         ``sch_event_builder``  a window lost because its entry expired in the queue                    339
-window_at_oldest_row            ``sch_event_builder``  a window copied from the oldest row that the ring still holds             1
+window_at_oldest_row            ``sch_event_builder``  a window copied from the oldest row that the ring still holds             0
 derandomizer_full               ``sch_event_builder``  a live event waiting for a derandomizer slot                        571,254
 negative_amplitude              ``sch_filter_pipe``    a channel with a negative energy and an invalid phase               167,126
 amplitude_below_minimum         ``sch_filter_pipe``    a channel with a positive energy below the minimum amplitude        190,005

@@ -140,8 +140,9 @@ feature is missing, and no data corruption or hang is known.
        unit's own test would be the place for it.
    * - Gate-level test not repeated (``make gl-test``)
      - It passed on the layout build's netlist from before the RAM read hold
-       registers were removed, and takes about an hour, so it has not been
-       run on the netlist of ``make synth-layout`` without them.
-       ``make gl-reset`` has, and passes. The macro path of the wrappers
-       without the hold registers has otherwise been simulated only in
-       Verilator at RTL, with the macro models of ``dv/gl/``.
+       registers were removed. A run on the netlist of ``make synth-layout``
+       without them, made from the RTL before the review fixes, was stopped
+       after three hours on a machine shared with layout runs, without a
+       result. ``make gl-reset`` passes on that netlist. The macro path of the
+       wrappers without the hold registers has otherwise been simulated only
+       in Verilator at RTL, with the macro models of ``dv/gl/``.
