@@ -162,6 +162,31 @@ pnr-unit-%:
 pnr-check-%:
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/check_pnr.tcl RUN_LOG_NAME_STEM=check_pnr
 
+# each unit of the jet trigger processor laid out alone, as listed in syn/jtp_config.mk
+JTP_PNR_UNITS := $(shell sed -n 's/^JTP_UNITS = //p' syn/jtp_config.mk)
+JTP_PNR_DIR := build/jtp-pnr
+JTP_PNR_FLOW = $(MAKE) -C $(JTP_PNR_DIR)/$* -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/syn/jtp_config.mk SCH_BUILD=jtp_$*
+
+.PHONY: jtp-pnr
+jtp-pnr:
+	$(MAKE) -k -j $(PNR_JOBS) $(addprefix jtp-pnr-unit-,$(JTP_PNR_UNITS)); status=$$?; \
+	for unit in $(JTP_PNR_UNITS); do \
+	  log=$(JTP_PNR_DIR)/$$unit/logs/asap7/sch_jtp_$$unit/base/check_pnr.log; \
+	  grep -q "^check_pnr: pass" $$log 2>/dev/null && echo "$$unit: pass" || \
+	    { echo "$$unit: fail or no report"; status=1; }; \
+	done; \
+	exit $$status
+
+jtp-pnr-unit-%:
+	mkdir -p $(JTP_PNR_DIR)/$*
+	rm -f $(JTP_PNR_DIR)/$*/logs/asap7/sch_jtp_$*/base/check_pnr.log
+	TMPDIR=/tmp $(JTP_PNR_FLOW)
+	$(MAKE) jtp-pnr-check-$*
+
+jtp-pnr-check-%:
+	$(JTP_PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/check_pnr.tcl RUN_LOG_NAME_STEM=check_pnr
+
 # the whole block at the layout size, synthesized for the gate-level runs
 LAYOUT_DIR := build/synth-layout
 .PHONY: synth-layout

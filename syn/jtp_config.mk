@@ -1,10 +1,34 @@
-# the jet trigger processor at its default build, synthesized and timed with the readout engine's
-# flow settings
+# the jet trigger processor, synthesized and timed with the readout engine's flow settings
+# full: the default build (16 links, top-K 6)
+# jtp_<unit>: that unit alone as the top, laid out at the default build or, where noted, at 8 links
+JTP_UNITS = regs timing record prep sorter readout ingress window
+sch_top_jtp_regs = sch_jtp_regs
+sch_top_jtp_timing = sch_jtp_timing
+sch_top_jtp_record = sch_jtp_record
+sch_top_jtp_prep = sch_jtp_tower_prep
+sch_top_jtp_sorter = sch_jtp_sorter
+sch_top_jtp_readout = sch_jtp_readout
+sch_top_jtp_ingress = sch_jtp_link_ingress
+sch_top_jtp_window = sch_jtp_window
+
+# an empty list keeps the unit's default configuration
+JTP_CFG_8_LINKS = CFG '{links:8,top_k:6,out_fifo_depth:64}
+sch_params_jtp_regs =
+sch_params_jtp_timing =
+sch_params_jtp_record =
+sch_params_jtp_prep =
+sch_params_jtp_sorter =
+sch_params_jtp_readout =
+sch_params_jtp_ingress =
+sch_params_jtp_window =
+
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
+export VERILOG_FILES = $(addprefix $(SCH_ROOT)/rtl/jtp/,$(filter %.sv,$(shell cat $(SCH_ROOT)/rtl/jtp/sch_jtp_top.f)))
+ifeq ($(SCH_BUILD),full)
 export DESIGN_NAME = sch_jtp_top
 export DESIGN_NICKNAME = sch_jtp
-export VERILOG_FILES = $(addprefix $(SCH_ROOT)/rtl/jtp/,$(filter %.sv,$(shell cat $(SCH_ROOT)/rtl/jtp/sch_jtp_top.f)))
+endif
 
 # Tower prep reads 24 entries of a bank's tower table in every cycle, so the two tables stay in
 # flops, 2,112 bits each.
