@@ -30,6 +30,12 @@ export DESIGN_NAME = sch_jtp_top
 export DESIGN_NICKNAME = sch_jtp
 endif
 
+# The registers drive both banks' settings and tower tables to their own ports, 6,872 pins in all,
+# which need a longer die edge than the other units.
+ifeq ($(SCH_BUILD),jtp_regs)
+export CORE_UTILIZATION = 22
+endif
+
 # Tower prep reads 24 entries of a bank's tower table in every cycle, so the two tables stay in
 # flops, 2,112 bits each.
 export SCH_FLOP_ARRAYS = u_regs/tables_o
