@@ -219,11 +219,19 @@ of these holds:
 
 Each cause is shown in the link status until the link rejoins. The clean run
 counts consecutive clean crossings. It restarts at zero on an errored crossing
-and on a write that changes the arrival delay. A quarantined link rejoins when
-force-quarantine is clear, auto-rejoin is set, and the clean run reaches the
-rejoin count (a count of zero acts as one). At the rejoin the score and the
-causes clear. Because the score saturates at the limit and clears at the
-rejoin, the clean run alone decides when a link comes back.
+and on a write that changes the arrival delay.
+
+A quarantined link is tested for rejoin only at strobes. At each strobe, after
+the row that the strobe closes has been scored, the link rejoins when
+force-quarantine is clear, auto-rejoin is set and the clean run has reached the
+rejoin count (a count of zero acts as one). These fields are taken as in force
+before the strobe's own cycle (see Requests that meet). A strobe whose row
+sets a cause does not rejoin the link. A write of ``LINK_STUCK``,
+``LINK_CTRL`` or ``LINK_HEALTH`` between strobes never rejoins a link by
+itself, so a rejoin count lowered below the clean run, a released force or a
+newly set auto-rejoin takes effect at the next strobe. At the rejoin the score
+and the causes clear. Because the score saturates at the limit and clears at
+the rejoin, the clean run alone decides when a link comes back.
 
 Clearing a link's enable clears its quarantine, causes, score, clean run and
 joining bit. The arrival delay can be changed only while the link is disabled
@@ -756,9 +764,10 @@ Requests that meet
 A register write completes in the cycle in which PREADY is high. Frames,
 strobes and accepts from the next cycle on see the written value, and those in
 the completing cycle or earlier see the old one. In particular, a strobe
-writes the row that it closes, and scores the link by it, with the arrival
-delay, orbit length, error weight, error limit, stuck limit and rejoin count in
-force before its own cycle, and the clean-since crossing of an enable is
+writes the row that it closes, scores the link by it and tests its rejoin with
+the arrival delay, orbit length, error weight, error limit, stuck limit,
+rejoin count, force-quarantine bit and auto-rejoin bit in force before its own
+cycle, and the clean-since crossing of an enable is
 counted from the crossing that is current in the cycle in which the write
 completes. An
 accept sees the link health and live state of the cycles before its own, and
@@ -781,6 +790,10 @@ Accept and a write of ``AMP_MIN``               cannot meet on one bank: the acc
                                                 idle, so its minimum holds
 Accept and a write of ``LINK_CTRL``             the accept sees the link state before the write
 Strobe and a write of ``LINK_HEALTH`` or        the row that the strobe closes is scored with the
-``LINK_STUCK``                                  old fields
+``LINK_STUCK``                                  old fields, and the rejoin is tested with the old count
+Strobe and a write of ``LINK_CTRL``             the rejoin is tested with the old force-quarantine and
+                                                auto-rejoin bits. A force set by the write keeps a
+                                                link that rejoins at this strobe quarantined, with
+                                                the forced cause only
 Two accepts for the same crossing               both queued as separate events
 ==============================================  =========================================================

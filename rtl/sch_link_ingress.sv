@@ -64,6 +64,8 @@ module sch_link_ingress
   logic [15:0] error_limit_q;
   logic [15:0] stuck_limit_q;
   logic [15:0] rejoin_count_q;
+  logic force_quarantine_q;
+  logic auto_rejoin_q;
 
   // open interval
   logic held_valid;
@@ -126,7 +128,8 @@ module sch_link_ingress
   // own cycle lands in the new interval. The registers show a write in the cycle that answers it,
   // and one stage of control is enough for accepts. A row is closed in the tick, one cycle after
   // its strobe, so the fields used at a close (delay, orbit and the health fields) take a second
-  // stage, and a write in the strobe's own cycle reaches only rows closed by later strobes.
+  // stage, and a write in the strobe's own cycle reaches only rows closed by later strobes. The
+  // rejoin test at a close takes its force and auto-rejoin bits from that stage as well.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_valid_q <= 1'b0;
@@ -137,6 +140,8 @@ module sch_link_ingress
       error_limit_q <= '0;
       stuck_limit_q <= '0;
       rejoin_count_q <= '0;
+      force_quarantine_q <= 1'b0;
+      auto_rejoin_q <= 1'b0;
     end else begin
       frame_valid_q <= frame_valid_i;
       ctrl_q <= ctrl_i;
@@ -146,6 +151,8 @@ module sch_link_ingress
       error_limit_q <= ctrl_q.error_limit;
       stuck_limit_q <= ctrl_q.stuck_limit;
       rejoin_count_q <= ctrl_q.rejoin_count;
+      force_quarantine_q <= ctrl_q.force_quarantine;
+      auto_rejoin_q <= ctrl_q.auto_rejoin;
     end
   end
 
@@ -262,7 +269,7 @@ module sch_link_ingress
 
   always_comb begin
     clean_next = clean_run;
-    clean_reaches = clean_run >= rejoin_target;
+    clean_reaches = 1'b0;
     if (close) begin
       clean_next = row_errored ? '0 : clean_raised;
       clean_reaches = !row_errored && (clean_raised >= rejoin_target);
@@ -280,9 +287,10 @@ module sch_link_ingress
   assign set_stuck = close && row_status.missing && stuck_hit;
   assign set_score = close && (row_errored ? score_hit_up : score_hit_down);
 
-  // A rejoin is held off from the cycle in which a delay write is taken until delay_write_q clears
-  // the clean run, because that run was counted under the old delay.
-  assign rejoin = quarantined && !ctrl_q.force_quarantine && ctrl_q.auto_rejoin && clean_reaches &&
+  // A rejoin is tested only at a close, so a lowered rejoin count or a released force waits for the
+  // next strobe. It is held off from the cycle in which a delay write is taken until delay_write_q
+  // clears the clean run, because that run was counted under the old delay.
+  assign rejoin = quarantined && !force_quarantine_q && auto_rejoin_q && clean_reaches &&
                   !set_stuck && !set_score && !delay_commit_i && !delay_write_i;
 
   assign join_age = xing_i - clean_since;
@@ -320,9 +328,11 @@ module sch_link_ingress
           missing_run <= row_status.missing ? missing_raised : '0;
         end
 
+        // A force written in the strobe's own cycle acts after the rejoin, so the link goes
+        // straight back to a forced quarantine rather than showing active for a cycle.
         if (rejoin) begin
-          quarantined <= 1'b0;
-          cause_forced <= 1'b0;
+          quarantined <= set_forced;
+          cause_forced <= set_forced;
           cause_stuck <= 1'b0;
           cause_score <= 1'b0;
           score <= '0;
@@ -389,7 +399,12 @@ module sch_link_ingress
                    !enabled |-> !quarantined && !joining && score == '0 && clean_run == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_extra |-> held_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rejoin |-> clean_next != '0 && !ctrl_q.force_quarantine);
+                   rejoin |-> clean_next != '0 && !force_quarantine_q);
+
+  // a quarantined link rejoins only at a close
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rejoin |-> close);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   quarantined && ctrl_q.enable && !xing_tick_i |=> quarantined);
 
   // the delay moves only with its write pulse, which restarts the clean run
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(ctrl_i.delay) |-> delay_write_i);
@@ -401,6 +416,15 @@ module sch_link_ingress
   assign health_used = {error_weight_q, error_limit_q, stuck_limit_q};
   assert property (@(posedge clk_i) disable iff (!rst_ni) close |-> health_used == $past(
       health_ctrl, 2
+  ));
+
+  // the rejoin test at a close uses the fields from before its strobe's cycle as well
+  logic [17:0] rejoin_ctrl;
+  logic [17:0] rejoin_used;
+  assign rejoin_ctrl = {ctrl_i.force_quarantine, ctrl_i.auto_rejoin, ctrl_i.rejoin_count};
+  assign rejoin_used = {force_quarantine_q, auto_rejoin_q, rejoin_count_q};
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close |-> rejoin_used == $past(
+      rejoin_ctrl, 2
   ));
 
   // joining ends only by age, once no window before S_l can be read

@@ -153,6 +153,7 @@ class IngressModel:
         self.rows = {}
         self.written = XING_MOD - 1
         self.errored = 0
+        self.rejoins = 0
         self.clear()
 
     def clear(self):
@@ -216,11 +217,13 @@ class IngressModel:
             self.score = 0
             self.joining = True
             self.clean_since = self.run_start
+            self.rejoins += 1
 
     def age_join(self, xing):
         if self.joining and signed16(xing - self.clean_since) >= JOIN_SPAN:
             self.joining = False
 
+    # a write never rejoins a link, which waits for the next close
     def control(self, ctrl, xing, delay_write):
         if not ctrl["enable"]:
             self.enabled = False
@@ -235,7 +238,6 @@ class IngressModel:
         if ctrl["force_quarantine"]:
             self.quarantined = True
             self.causes.add("forced")
-        self.try_rejoin(ctrl)
 
 
 class IngressBench:
@@ -265,6 +267,7 @@ class IngressBench:
         self.rows_checked = 0
         self.states_checked = 0
         self.frames = []
+        self.watch = False
         assert len(dut.ctrl_i) == width(LINK_CTRL)
         assert len(dut.health_o) == width(LINK_HEALTH)
 
@@ -343,12 +346,18 @@ class IngressBench:
             return self.model.written % RING_DEPTH
         return self.rng.choice(slots)
 
-    async def crossing(self, profile, change=None, delay_write=False):
+    # A change in phase 0 is a write that completes in the strobe's own cycle, so the model takes it
+    # after the close. With watch set, health is compared in every cycle, which holds only for
+    # changes that the model does not apply at once.
+    async def crossing(self, profile, change=None, delay_write=False, change_phase=4):
         dut = self.dut
         frames = self.make_frames(profile)
         phases = sorted(self.rng.sample(range(PERIOD), len(frames)))
+        deferred = None
         for phase in range(PERIOD):
             await FallingEdge(dut.clk_i)
+            if self.watch:
+                self.check_health()
             dut.frame_valid_i.value = 0
             dut.xing_tick_i.value = 0
             dut.delay_write_i.value = 0
@@ -362,6 +371,9 @@ class IngressBench:
                 self.xing = (self.xing + 1) % XING_MOD
                 self.bcid = (self.bcid + 1) % ORBIT
                 self.model.age_join(self.xing)
+                if deferred is not None:
+                    self.ctrl = deferred
+                    self.model.control(self.ctrl, self.xing, delay_write)
                 dut.xing_tick_i.value = 1
                 dut.xing_i.value = self.xing
                 dut.xing_bcid_i.value = self.bcid
@@ -382,10 +394,14 @@ class IngressBench:
 
             if phase == 4:
                 self.check_health()
-                if change:
-                    self.ctrl.update(change)
-                    dut.ctrl_i.value = pack(LINK_CTRL, self.ctrl)
-                    dut.delay_write_i.value = int(delay_write)
+            if phase == change_phase and change:
+                updated = dict(self.ctrl, **change)
+                dut.ctrl_i.value = pack(LINK_CTRL, updated)
+                dut.delay_write_i.value = int(delay_write)
+                if phase == 0:
+                    deferred = updated
+                else:
+                    self.ctrl = updated
                     self.model.control(self.ctrl, self.xing, delay_write)
 
             await RisingEdge(dut.clk_i)
@@ -446,6 +462,8 @@ async def ingress_health(dut):
     await bench.crossings(40, CLEAN, change={"force_quarantine": 0, "auto_rejoin": 0})
     assert bench.model.quarantined
     await bench.crossings(10, CLEAN, change={"auto_rejoin": 1})
+    assert bench.model.quarantined
+    await bench.crossing(CLEAN)
     assert not bench.model.quarantined
 
     # the joining bit ages out after 1,024 crossings
@@ -474,6 +492,75 @@ async def ingress_health(dut):
         bench.states_checked,
         bench.model.errored,
     )
+
+
+@cocotb.test()
+async def ingress_rejoin_at_strobe(dut):
+    bench = IngressBench(dut, 19)
+    model = bench.model
+    await reset(dut, bench.idle_inputs())
+    await bench.crossings(4, CLEAN, change={"enable": 1})
+    await bench.crossings(30, CLEAN)
+
+    async def quarantine():
+        bench.watch = False
+        await bench.crossings(1, CLEAN, change={"force_quarantine": 1})
+        await bench.crossings(2, CLEAN)
+        bench.watch = True
+        await bench.crossings(1, CLEAN, change={"force_quarantine": 0, "rejoin_count": 1000})
+        assert model.quarantined
+
+    async def rejoined_at_next_strobe(change, change_phase=4):
+        before = model.rejoins
+        await bench.crossing(CLEAN, change=change, change_phase=change_phase)
+        assert model.quarantined and model.rejoins == before
+        await bench.crossing(CLEAN)
+        assert not model.quarantined and model.rejoins == before + 1
+
+    # a stuck link, then a rejoin count lowered below its clean run between strobes
+    await bench.crossings(8, DEAD)
+    assert "stuck" in model.causes
+    while model.clean_run < 8:
+        await bench.crossing(CLEAN)
+    bench.watch = True
+    await rejoined_at_next_strobe({"rejoin_count": model.clean_run - 3})
+
+    # a count written in the strobe's own cycle is used from the next strobe on
+    await quarantine()
+    before = model.rejoins
+    await bench.crossing(CLEAN, change={"rejoin_count": model.clean_run}, change_phase=0)
+    assert model.quarantined and model.rejoins == before
+    await bench.crossing(CLEAN)
+    assert not model.quarantined and model.rejoins == before + 1
+
+    # a count written in the cycle before the strobe is used by that strobe
+    await quarantine()
+    await rejoined_at_next_strobe({"rejoin_count": model.clean_run}, change_phase=PERIOD - 1)
+
+    # a released force and a set auto-rejoin wait for the next strobe as well
+    await quarantine()
+    bench.watch = False
+    await bench.crossings(1, CLEAN, change={"force_quarantine": 1, "rejoin_count": 4})
+    bench.watch = True
+    await rejoined_at_next_strobe({"force_quarantine": 0})
+    await quarantine()
+    await bench.crossings(1, CLEAN, change={"auto_rejoin": 0, "rejoin_count": 4})
+    await bench.crossings(3, CLEAN)
+    assert model.quarantined
+    await rejoined_at_next_strobe({"auto_rejoin": 1})
+
+    # a force written in the strobe's own cycle comes after that strobe's rejoin, and the link is
+    # never seen active in between
+    await quarantine()
+    await bench.crossings(1, CLEAN, change={"auto_rejoin": 0, "rejoin_count": 4})
+    await bench.crossing(CLEAN, change={"auto_rejoin": 1}, change_phase=PERIOD - 1)
+    before = model.rejoins
+    await bench.crossing(CLEAN, change={"force_quarantine": 1}, change_phase=0)
+    assert model.rejoins == before + 1 and model.causes == {"forced"}
+    await bench.crossings(4, CLEAN)
+
+    assert bench.states_checked > 8 * 30
+    dut._log.info("rejoins %d, health checks %d", model.rejoins, bench.states_checked)
 
 
 # trigger synchronizer
@@ -978,6 +1065,16 @@ def test_link_ingress():
         file_list=None,
         extra_sources=sources("sch_ram_1p.sv", "sch_link_ingress.sv"),
         testcase="ingress_health",
+    )
+
+
+def test_link_rejoin():
+    run(
+        "test_link_unit",
+        "sch_link_ingress",
+        file_list=None,
+        extra_sources=sources("sch_ram_1p.sv", "sch_link_ingress.sv"),
+        testcase="ingress_rejoin_at_strobe",
     )
 
 
