@@ -166,12 +166,26 @@ the event is tagged with. All crossing arithmetic is modulo 2^16.
 The accept's event ID is compared with the event ID that the most recent
 strobe announced (the same-cycle strobe, if any). A difference flags the
 event as an event ID jump in all its fragments and increments the event ID
-mismatch counter. Only queued accepts are compared and counted.
+mismatch counter. Only queued accepts from the first strobe on are compared
+and counted.
 
 Accepts are ignored while the global enable is clear or while the block is in
 reset. An accept that finds the accept queue full (16 events) is dropped,
 increments the lost-accept counter, sets the sticky accept-lost bit, and the
 next queued event carries the accepts-lost flag.
+
+Until the first strobe after reset there is no current crossing. An accept
+taken before that strobe while the global enable is set is queued and counted
+in ``ACCEPTS`` like any other accept, and it takes its bank, W and event ID tag
+in the same way, including the bank swap. Its event is window-lost from the
+start, so it reads no row and does not wait for one. Every live link sends a
+window-lost fragment for it, with the BCID and event ID of the accept, and no
+later irregular strobe marks it strobe-error. Its live mask holds every link
+that is active at the accept, without the joining check, because the event has
+no window start. Its event ID is not compared, so it never flags an
+event ID jump. An accept in the same cycle as the first strobe is evaluated
+against the crossing that this strobe opens, like any later accept. The
+accepts-lost flag and the drop on a full queue apply as to any other accept.
 
 Live links and health
 ---------------------
@@ -252,7 +266,8 @@ the event's frame-error, BCID-mismatch and missing flags.
 
 Every crossing, each queued entry whose window start is more than 510
 crossings older than K (signed difference) is marked expired, and stays so.
-An event is window-lost when its entry is expired or strobe-error, or when,
+An event is window-lost when it was accepted before the first strobe, when its
+entry is expired or strobe-error, or when,
 at the time its first row is read, its window start is more than 510
 crossings older than the last crossing written to the link's ring. A row is
 never read after a newer crossing has overwritten it. When a later row of the
@@ -743,6 +758,8 @@ Stuck link or error flood          link ingress      quarantine, no fragments fr
 Link fails mid-event               row status        fragment sent with the window status flags
 Window overwritten before read     event builder     window-lost flag, samples taken as zero
 Accept waits past the ring         synchronizer      expired entry, window-lost fragment at once
+Accept before the first strobe     synchronizer      window-lost fragment at once, no event ID or
+                                                     joining check
 Irregular strobe                   synchronizer      sticky, counter, strobe-error and window-lost
                                                      flags on windows that start before it, and on
                                                      queued windows whose rows are not all written

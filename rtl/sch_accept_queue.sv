@@ -119,14 +119,14 @@ module sch_accept_queue
   end
 
   // A new entry is aged as it is written, because a late accept can name a crossing that is
-  // already out of reach.
+  // already out of reach. An entry queued window-lost has no window start and is expired at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expired <= '0;
     end else begin
       for (int i = 0; i < SCH_ACCEPT_DEPTH; i++) begin
         if (push_i && head[IndexW-1:0] == IndexW'(i)) begin
-          expired[i] <= window_expired(xing_i, push_entry_i.start);
+          expired[i] <= push_entry_i.window_lost || window_expired(xing_i, push_entry_i.start);
         end else begin
           expired[i] <= expired[i] || window_expired(xing_i, entry[i].start);
         end
@@ -152,6 +152,7 @@ module sch_accept_queue
 
   assign push_last = window_last(push_entry_i.start, push_entry_i.window);
 
+  // an entry queued window-lost has no window for a strike to split
   always_comb begin
     push_split = SplitNone;
     if (strike_i) begin
@@ -159,6 +160,9 @@ module sch_accept_queue
     end
     if (strike_q && split_delay(push_last, strike_xing_q) < push_split) begin
       push_split = split_delay(push_last, strike_xing_q);
+    end
+    if (push_entry_i.window_lost) begin
+      push_split = SplitNone;
     end
   end
 
@@ -175,7 +179,7 @@ module sch_accept_queue
       split_next[i] = split[i];
       if (refill[i]) begin
         split_next[i] = push_split;
-      end else if (strike_i && entry_split[i] < split[i]) begin
+      end else if (strike_i && !entry[i].window_lost && entry_split[i] < split[i]) begin
         split_next[i] = entry_split[i];
       end
     end
@@ -209,7 +213,17 @@ module sch_accept_queue
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !refill[i] |-> split_next[i] <= split[i]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     strike_i && !refill[i] |-> split_next[i] <= entry_split[i]);
+                     strike_i && !refill[i] && !entry[i].window_lost |->
+                     split_next[i] <= entry_split[i]);
+  end
+
+  // an entry queued window-lost stays expired and unsplit while it is held
+  for (genvar i = 0; i < SCH_ACCEPT_DEPTH; i++) begin : g_lost_check
+    logic [IndexW-1:0] place;
+    assign place = IndexW'(i) - tail[IndexW-1:0];
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     SCH_QPTR_W'(place) < stored && entry[i].window_lost |->
+                     expired[i] && split[i] == SplitNone);
   end
 
   // builders stay between the tail and the head

@@ -422,6 +422,10 @@ module sch_event_builder
 
   assign events_o = events_q;
 
+  // an entry queued window-lost arrives with its expired bit set
+  logic unused_head;
+  assign unused_head = head_q.window_lost;
+
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_gnt_i |-> ring_req_o.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

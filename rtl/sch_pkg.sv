@@ -213,6 +213,7 @@ package sch_pkg;
     logic evid_jump;
     logic accepts_lost;
     logic strobe_error;
+    logic window_lost;
   } sch_accept_t;
 
   // derandomizer event descriptor

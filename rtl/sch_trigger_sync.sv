@@ -74,6 +74,7 @@ module sch_trigger_sync
 
   // strobe regularity
   logic strobe_seen;
+  logic crossing_open;
   logic [GapW-1:0] strobe_gap;
   logic [SCH_BCID_W-1:0] last_bcid;
   logic [SCH_BCID_W-1:0] next_bcid;
@@ -106,6 +107,7 @@ module sch_trigger_sync
   logic locate_bank;
   logic locate_evid_jump;
   logic locate_accepts_lost;
+  logic locate_window_lost;
   logic [SCH_SEQ_W-1:0] locate_seq;
   logic [SCH_XING_W-1:0] locate_xing;
   logic [SCH_BCID_W-1:0] locate_distance;
@@ -235,7 +237,11 @@ module sch_trigger_sync
   assign accept_taken = accept_q && gctrl_qq.enable;
   assign accept_queued = accept_taken && !queue_full;
   assign accept_dropped = accept_taken && queue_full;
-  assign evid_jump = accept_evid_q != announced_evid;
+
+  // An accept before the first strobe has no crossing to be found in and no announced event ID to
+  // be compared with, so it is queued window-lost. A strobe in the accept's own cycle opens one.
+  assign crossing_open = strobe_seen || xing_tick_o;
+  assign evid_jump = crossing_open && accept_evid_q != announced_evid;
 
   // swap at the named event, modulo 2^24
   assign swap_distance = accept_evid_q - gctrl_qq.swap_evid;
@@ -285,6 +291,7 @@ module sch_trigger_sync
     locate_bank <= active_bank ^ swap_now;
     locate_evid_jump <= evid_jump;
     locate_accepts_lost <= lost_pending;
+    locate_window_lost <= !crossing_open;
     locate_xing <= xing_o;
     locate_distance <= distance;
     locate_state <= link_state_i;
@@ -307,6 +314,7 @@ module sch_trigger_sync
     locate_entry.seq = locate_seq;
     locate_entry.evid_jump = locate_evid_jump;
     locate_entry.accepts_lost = locate_accepts_lost;
+    locate_entry.window_lost = locate_window_lost;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -325,11 +333,14 @@ module sch_trigger_sync
   end
 
   // stage 3, live mask
+
+  // an event without a window start skips the joining check
   always_comb begin
     for (int l = 0; l < Links; l++) begin
       since_delta[l] = admit_entry.start - admit_state[l].clean_since;
       admit_live[l] = admit_state[l].active &&
-                      (!admit_state[l].joining || !since_delta[l][SCH_XING_W-1]);
+                      (admit_entry.window_lost || !admit_state[l].joining ||
+                       !since_delta[l][SCH_XING_W-1]);
     end
   end
 
@@ -500,8 +511,17 @@ module sch_trigger_sync
   // a joining link is never live for a window that starts before its clean-since crossing
   for (genvar l = 0; l < Links; l++) begin : g_join_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     admit_valid && admit_state[l].joining && since_delta[l][SCH_XING_W-1] |->
-                     !push_entry.live[l]);
+                     admit_valid && !admit_entry.window_lost && admit_state[l].joining &&
+                     since_delta[l][SCH_XING_W-1] |-> !push_entry.live[l]);
   end
+
+  // an accept before the first strobe is queued window-lost, with no event ID jump or strobe error
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept_queued && !crossing_open |=> locate_valid && locate_window_lost);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   locate_valid && locate_window_lost |-> !strobe_seen);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   admit_valid && admit_entry.window_lost |->
+                   !push_entry.evid_jump && !push_entry.strobe_error);
 
 endmodule

@@ -31,6 +31,7 @@ ACCEPT_FIELDS = [
     ("evid_jump", 1),
     ("accepts_lost", 1),
     ("strobe_error", 1),
+    ("window_lost", 1),
 ]
 DESC_FIELDS = [
     ("evid", 24),
@@ -180,6 +181,7 @@ class Bench:
             "evid_jump": int(rng.random() < 0.1),
             "accepts_lost": int(rng.random() < 0.1),
             "strobe_error": strobe_error,
+            "window_lost": 0,
         }
 
     def queued(self):

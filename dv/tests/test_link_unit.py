@@ -74,6 +74,7 @@ ACCEPT = [
     ("evid_jump", 1),
     ("accepts_lost", 1),
     ("strobe_error", 1),
+    ("window_lost", 1),
 ]
 SYNC_STATUS = [
     ("active_bank", 1),
@@ -575,6 +576,7 @@ class SyncModel:
         self.bcid = 0
         self.announced = 0
         self.last_strobe = None
+        self.opened = False
         self.guard = None
         self.armed = False
         self.bank = 0
@@ -595,6 +597,8 @@ class SyncModel:
                 # accepts queued before it: a link with delay D writes the rows from the strobe's
                 # crossing less D on from later frames
                 for entry in self.recent:
+                    if entry["window_lost"]:
+                        continue
                     gap = signed16(self.guard - (entry["start"] + entry["window"] - 1))
                     split = min(max(gap, 0), SPLIT_NONE)
                     if split < self.split_of(entry):
@@ -602,6 +606,7 @@ class SyncModel:
                         self.marked_at[id(entry)] = cycle
                         self.late_marks += 1
         self.last_strobe = (cycle, bcid)
+        self.opened = True
         self.xing = (self.xing + 1) % XING_MOD
         self.bcid = bcid
         self.announced = evid
@@ -624,9 +629,14 @@ class SyncModel:
         offset = gctrl[f"offset{self.bank}"]
         offset = offset - 256 if offset >= 128 else offset
         start = (crossing + offset) % XING_MOD
+
+        # before the first strobe there is no crossing, so the event is window-lost, every active
+        # link is live and no event ID is compared
+        early = not self.opened
         live = 0
         for link, state in enumerate(states):
-            if state["active"] and (not state["joining"] or signed16(start - state["clean_since"]) >= 0):
+            joined = early or not state["joining"] or signed16(start - state["clean_since"]) >= 0
+            if state["active"] and joined:
                 live |= 1 << link
         guard = self.guard is not None and signed16(self.xing - self.guard) < GUARD_SPAN
         entry = {
@@ -637,9 +647,10 @@ class SyncModel:
             "bank": self.bank,
             "seq": self.counts["accept"] % SEQ_MOD,
             "live": live,
-            "evid_jump": int(evid != self.announced),
+            "evid_jump": int(not early and evid != self.announced),
             "accepts_lost": int(self.lost_pending),
             "strobe_error": int(guard and signed16(start - self.guard) < 0),
+            "window_lost": int(early),
         }
         self.lost_pending = False
         self.counts["accept"] += 1
@@ -693,6 +704,8 @@ class SyncBench:
         self.next_bcid = SHORT_ORBIT - 200
         self.evid = 1000
         self.last_strobe_cycle = -100
+        self.strobes_from = 0
+        self.accept_cycles = set()
         self.expired_checks = 0
         self.quiet_checks = 0
         self.level_before = 0
@@ -760,7 +773,9 @@ class SyncBench:
         dut.strobe_i.value = 0
         strobe_now = False
         bcid = self.next_bcid
-        if cycle - self.last_strobe_cycle >= PERIOD:
+        if cycle < self.strobes_from:
+            pass
+        elif cycle - self.last_strobe_cycle >= PERIOD:
             strobe_now = True
             if irregular == "bcid":
                 bcid = (bcid + 5) % SHORT_ORBIT
@@ -777,7 +792,7 @@ class SyncBench:
 
         # accept
         dut.accept_i.value = 0
-        if rng.random() < accept_rate:
+        if rng.random() < accept_rate or cycle in self.accept_cycles:
             distance = rng.randrange(490, 530) if rng.random() < far else rng.randrange(0, 12)
             bcid = (model.bcid - distance) % SHORT_ORBIT
             evid = self.evid if rng.random() > 0.05 else self.evid + 7
@@ -852,6 +867,8 @@ class SyncBench:
             assert model.entries, f"cycle {cycle}: entry written without an accept"
             expected = model.entries.pop(0)
             got = entries[self.head % QUEUE_DEPTH]
+            if expected["window_lost"]:
+                got = dict(got, start=expected["start"])
             assert got == expected, f"cycle {cycle}: entry {got} != {expected}"
 
             # an entry written at the edge before an irregular strobe's tick is split one cycle later
@@ -919,7 +936,7 @@ class SyncBench:
         for ptr, entry in self.pushed[len(self.pushed) - waiting :]:
             age = signed16(model.xing - entry["start"])
             bit = expired >> (ptr % QUEUE_DEPTH) & 1
-            assert bit == int(age > REACH), f"entry {ptr} age {age}"
+            assert bit == int(entry["window_lost"] or age > REACH), f"entry {ptr} age {age}"
             split = splits[ptr % QUEUE_DEPTH]
             assert split == model.split_of(entry), f"entry {ptr} split delay {split}"
             self.expired_checks += 1
@@ -1054,6 +1071,66 @@ async def sync_accepts(dut):
     )
 
 
+@cocotb.test()
+async def sync_before_first_strobe(dut):
+    bench = SyncBench(dut, 29)
+    model = bench.model
+    links = bench.links
+    bench.strobes_from = 1 << 30
+    bench.gctrl["enable"] = 1
+    bench.gctrl_history = [dict(bench.gctrl)] * 3
+    for link in range(links):
+        state = bench.states[link]
+        state["active"] = int(link % 4 != 3)
+        state["joining"] = int(link % 2 == 0)
+        state["clean_since"] = 200
+    await reset(dut, bench.idle_inputs())
+
+    # accepts before any strobe fill the queue, swap banks at a named event and are dropped when full
+    bench.stalled = set(range(links))
+    bench.exact_level = True
+    bench.set_control(swap_evid=bench.evid + 3)
+    await bench.run(4)
+    bench.arm()
+    bench.accept_cycles = set(range(bench.cycle + 1, bench.cycle + 1 + 3 * 18, 3))
+    await bench.run(3 * 18 + 8)
+    assert model.counts["accept_lost"] == 2 and model.bank == 1
+    bench.exact_level = False
+    bench.stalled = set()
+    await bench.drain()
+
+    # more of them wait for link 0 through the first strobe, which meets an accept, and through an
+    # irregular strobe that must not split them
+    bench.stalled = {0}
+    first = bench.cycle + 20
+    bench.accept_cycles = {first - 12, first - 7, first - 1, first}
+    bench.strobes_from = first
+    await bench.run(20 + 8 * 5)
+    await bench.run(9, irregular="early")
+    await bench.run(80, accept_rate=0.05)
+    bench.stalled = set()
+    await bench.drain()
+
+    # ordinary traffic once strobes run
+    await bench.run(600, accept_rate=0.05)
+    bench.set_control(enable=0)
+    for _ in range(100):
+        await bench.run(20)
+        if not any(bench.outstanding):
+            break
+    await bench.run(20)
+
+    entries = [entry for _, entry in bench.pushed]
+    lost = [entry for entry in entries if entry["window_lost"]]
+    assert len(lost) == 16 + 3 and not any(entry["evid_jump"] or entry["strobe_error"] for entry in lost)
+    assert lost[16]["accepts_lost"] and any(entry["bank"] for entry in lost)
+    assert not entries[19]["window_lost"] and model.late_marks > 0
+    assert any(entry["evid_jump"] for entry in entries)
+    assert bench.counts == model.counts, f"{bench.counts} != {model.counts}"
+    assert bench.bank_count == [0, 0]
+    dut._log.info("entries %d, window-lost %d, counts %s", len(entries), len(lost), model.counts)
+
+
 def sources(*names):
     return [ROOT / "rtl" / name for name in ("sch_pkg.sv",) + names]
 
@@ -1085,4 +1162,14 @@ def test_trigger_sync():
         file_list=None,
         extra_sources=sources("sch_accept_queue.sv", "sch_trigger_sync.sv"),
         testcase="sync_accepts",
+    )
+
+
+def test_trigger_sync_first_strobe():
+    run(
+        "test_link_unit",
+        "sch_trigger_sync",
+        file_list=None,
+        extra_sources=sources("sch_accept_queue.sv", "sch_trigger_sync.sv"),
+        testcase="sync_before_first_strobe",
     )
