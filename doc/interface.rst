@@ -133,6 +133,11 @@ any of them is set or a second frame arrived.
 Rows are written for every link every crossing, whether the link is enabled
 or not.
 
+Frames before the first strobe after reset belong to no interval and are
+ignored. That strobe opens crossing 1 and closes no interval, so it writes no
+row and scores no link. It adds nothing to the error score, ``ERRORS``, the
+clean run or the run of missing crossings that the stuck limit counts.
+
 Timing interface
 ----------------
 

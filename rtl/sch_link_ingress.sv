@@ -68,6 +68,7 @@ module sch_link_ingress
   logic auto_rejoin_q;
 
   // open interval
+  logic interval_open;
   logic held_valid;
   logic held_extra;
   logic held_error;
@@ -163,6 +164,16 @@ module sch_link_ingress
 
   // open interval
 
+  // The first tick after reset closes no interval, because frames before the first strobe belong to
+  // no crossing. It writes no row and scores nothing.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interval_open <= 1'b0;
+    end else if (xing_tick_i) begin
+      interval_open <= 1'b1;
+    end
+  end
+
   // The first frame of the interval is held until the next tick writes it, so the row, its
   // status and the slot are all taken at one point with one arrival delay.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -217,7 +228,7 @@ module sch_link_ingress
                        row_status.bcid_mismatch || held_extra;
 
   // ring
-  assign ring_write = xing_tick_i;
+  assign ring_write = xing_tick_i && interval_open;
 
   sch_ram_1p #(
       .DEPTH(SCH_RING_DEPTH),
@@ -235,11 +246,13 @@ module sch_link_ingress
   assign ring_rdata_o = ram_rdata[SamplesW-1:0];
   assign ring_rstatus_o = row_status_t'(ram_rdata[SamplesW+:StatusW]);
 
-  // Reset to crossing -1, so no window from crossing 0 on looks written before its row is.
+  // Reset to crossing -1, so no window from crossing 0 on looks written before its row is. The first
+  // tick moves it to crossing -D although it writes no row, because a value held at -1 would show
+  // rows -D + 1 to -1 as written before their strobes. No live window reaches row -D.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_xing <= '1;
-    end else if (ring_write) begin
+    end else if (xing_tick_i) begin
       written_xing <= open_xing;
     end
   end
@@ -248,7 +261,7 @@ module sch_link_ingress
 
   // crossings scored while enabled
   assign enable_rise = ctrl_q.enable && !enabled;
-  assign close = xing_tick_i && enabled;
+  assign close = xing_tick_i && interval_open && enabled;
 
   // score candidates
   assign score_raised = {1'b0, score} + (CountW + 1)'(error_weight_q);
@@ -400,6 +413,15 @@ module sch_link_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_extra |-> held_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rejoin |-> clean_next != '0 && !force_quarantine_q);
+
+  // the first tick after reset writes no row and scores nothing
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !interval_open |-> !ring_write && !close);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !interval_open |=> !errored_q);
+
+  // a force taken with a rejoin keeps the link quarantined on the forced cause alone
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rejoin && set_forced && ctrl_q.enable |=>
+                   quarantined && cause_forced && !cause_stuck && !cause_score && score == '0);
 
   // a quarantined link rejoins only at a close
   assert property (@(posedge clk_i) disable iff (!rst_ni) rejoin |-> close);

@@ -155,6 +155,7 @@ class IngressModel:
         self.written = XING_MOD - 1
         self.errored = 0
         self.rejoins = 0
+        self.opened = False
         self.clear()
 
     def clear(self):
@@ -167,6 +168,13 @@ class IngressModel:
 
     def close(self, xing, ctrl, frames, bcid):
         row_xing = (xing - ctrl["delay"]) % XING_MOD
+
+        # the first strobe after reset closes no interval, and the written crossing still moves on
+        if not self.opened:
+            self.opened = True
+            self.written = row_xing
+            return
+
         expected_byte = ((bcid - ctrl["delay"]) % ORBIT) & 0xFF
         if frames:
             samples, byte, error = frames[0]
@@ -269,6 +277,7 @@ class IngressBench:
         self.states_checked = 0
         self.frames = []
         self.watch = False
+        self.unwritten_reads = 0
         assert len(dut.ctrl_i) == width(LINK_CTRL)
         assert len(dut.health_o) == width(LINK_HEALTH)
 
@@ -367,6 +376,7 @@ class IngressBench:
 
             # the strobe of this crossing came in phase 0, so the tick follows one cycle later
             if phase == 1:
+                opened = self.model.opened
                 self.model.close(self.xing, self.ctrl, self.frames, self.bcid)
                 self.frames = frames
                 self.xing = (self.xing + 1) % XING_MOD
@@ -378,9 +388,17 @@ class IngressBench:
                 dut.xing_tick_i.value = 1
                 dut.xing_i.value = self.xing
                 dut.xing_bcid_i.value = self.bcid
-                refused = self.last_data is not None and self.rng.random() < 0.5
-                if refused:
-                    dut.ring_req_i.value = pack(RING_REQ, {"valid": 1, "addr": self.pick_read()})
+                # the first tick after reset writes no row, so a read of its slot is granted and
+                # returns the row from before the reset
+                unwritten = self.model.written % RING_DEPTH
+                if not opened and unwritten in self.model.rows:
+                    dut.ring_req_i.value = pack(RING_REQ, {"valid": 1, "addr": unwritten})
+                    self.pending_read = unwritten
+                    self.unwritten_reads += 1
+                else:
+                    refused = opened and self.last_data is not None and self.rng.random() < 0.5
+                    if refused:
+                        dut.ring_req_i.value = pack(RING_REQ, {"valid": 1, "addr": self.pick_read()})
             elif phase == 0 or self.rng.random() < 0.6:
                 slot = self.pick_read()
                 if slot is not None:
@@ -405,16 +423,58 @@ class IngressBench:
                     self.ctrl = updated
                     self.model.control(self.ctrl, self.xing, delay_write)
 
+            # the grant is sampled before the edge, which changes it in the tick's cycle
+            await ReadOnly()
+            granted = read(dut.ring_gnt_o)
             await RisingEdge(dut.clk_i)
             await ReadOnly()
 
             # the ring refuses reads only in the cycle that it is written, and read data is defined
             # only in the cycle after a granted read
             if phase == 1 and refused:
-                assert read(dut.ring_gnt_o) == 0
+                assert granted == 0
             elif self.pending_read is not None:
-                assert read(dut.ring_gnt_o) == 1
+                assert granted == 1
             self.check_read()
+            self.errored_pulses += read(dut.errored_o)
+
+    # a reset in traffic, which leaves the rows of the ring in place
+    async def restart(self, delay):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        self.ctrl.update(enable=0, delay=delay)
+        for name, value in self.idle_inputs().items():
+            getattr(dut, name).value = value
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        rows = self.model.rows
+        self.model = IngressModel()
+        self.model.rows = rows
+        self.xing = 0
+        self.frames = []
+
+    # the link is enabled in the first cycle, and the frames come in later cycles, all before the
+    # first strobe
+    async def before_first_strobe(self, change, frames, cycles=16):
+        dut = self.dut
+        self.ctrl.update(change)
+        self.model.control(self.ctrl, self.xing, False)
+        dut.ctrl_i.value = pack(LINK_CTRL, self.ctrl)
+        for cycle in range(cycles):
+            await FallingEdge(dut.clk_i)
+            if cycle >= 3:
+                self.check_health()
+            dut.frame_valid_i.value = 0
+            index = cycle - 4
+            if index >= 0 and index % 2 == 0 and index // 2 < len(frames):
+                samples, byte, error = frames[index // 2]
+                dut.frame_valid_i.value = 1
+                dut.frame_data_i.value = samples | (byte << self.samples_w)
+                dut.frame_error_i.value = error
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
             self.errored_pulses += read(dut.errored_o)
 
     async def crossings(self, count, profile, **kwargs):
@@ -562,6 +622,46 @@ async def ingress_rejoin_at_strobe(dut):
 
     assert bench.states_checked > 8 * 30
     dut._log.info("rejoins %d, health checks %d", model.rejoins, bench.states_checked)
+
+
+@cocotb.test()
+async def ingress_first_strobe(dut):
+    bench = IngressBench(dut, 23)
+    await reset(dut, bench.idle_inputs())
+
+    # every ring slot holds a row, so a row written by the first tick after a reset would show
+    await bench.crossings(RING_DEPTH + 8, NOISY)
+    strict = {"enable": 1, "error_weight": 8, "error_limit": 8, "stuck_limit": 1, "rejoin_count": 2}
+
+    # frames before the first strobe would quarantine the link by score if they were scored
+    await bench.restart(delay=3)
+    pulses = bench.errored_pulses
+    bad = [(bench.rng.getrandbits(bench.samples_w), 0x5A, 1) for _ in range(3)]
+    await bench.before_first_strobe(strict, bad)
+    bench.watch = True
+    await bench.crossing(CLEAN)
+    assert bench.model.written == XING_MOD - 3 and bench.model.clean_run == 0
+    await bench.crossings(6, CLEAN)
+    assert not bench.model.quarantined and bench.model.clean_run == 6
+    assert bench.errored_pulses == pulses
+
+    # without frames, a first strobe that closed a missing row would quarantine it as stuck
+    bench.watch = False
+    await bench.restart(delay=15)
+    await bench.before_first_strobe(strict, [])
+    bench.watch = True
+    await bench.crossings(4, CLEAN)
+    assert bench.model.written == (4 - 1 - 15) % XING_MOD
+    assert not bench.model.quarantined and bench.model.clean_run == 3
+
+    # later errored crossings still count and quarantine as usual
+    await bench.crossings(3, DEAD)
+    assert bench.model.causes == {"stuck", "score"}
+    await bench.crossings(4, CLEAN)
+    assert not bench.model.quarantined
+    assert bench.errored_pulses == pulses + bench.model.errored and bench.model.errored == 3
+    assert bench.unwritten_reads == 2
+    dut._log.info("rows %d, health checks %d", bench.rows_checked, bench.states_checked)
 
 
 # trigger synchronizer
@@ -1152,6 +1252,16 @@ def test_link_rejoin():
         file_list=None,
         extra_sources=sources("sch_ram_1p.sv", "sch_link_ingress.sv"),
         testcase="ingress_rejoin_at_strobe",
+    )
+
+
+def test_link_first_strobe():
+    run(
+        "test_link_unit",
+        "sch_link_ingress",
+        file_list=None,
+        extra_sources=sources("sch_ram_1p.sv", "sch_link_ingress.sv"),
+        testcase="ingress_first_strobe",
     )
 
 
