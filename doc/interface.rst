@@ -179,9 +179,9 @@ reset. An accept that finds the accept queue full (16 events) is dropped,
 increments the lost-accept counter, sets the sticky accept-lost bit, and the
 next queued event carries the accepts-lost flag.
 
-Until the first strobe after reset there is no current crossing. An accept
-taken before that strobe while the global enable is set is queued and counted
-in ``ACCEPTS`` like any other accept, and it takes its bank, W and event ID tag
+An accept taken before the first strobe after reset is evaluated against no
+crossing. While the global enable is set, it is queued and counted in
+``ACCEPTS`` like any other accept, and it takes its bank, W and event ID tag
 in the same way, including the bank swap. Its event is window-lost from the
 start, so it reads no row and does not wait for one. Every live link sends a
 window-lost fragment for it, with the BCID and event ID of the accept, and no
@@ -208,9 +208,10 @@ Joining
 A link joins in two ways:
 
 * When software enables it, the joining bit is set and S_l becomes K + 1 - D,
-  where K is the crossing current in the cycle in which the write completes
-  (opened by a strobe in that cycle, if any) and D the arrival delay. That is
-  the first crossing whose row is written entirely after the enable.
+  where K is the crossing counter in the cycle in which the write completes
+  (counting a strobe in that cycle, and zero before the first strobe) and D
+  the arrival delay. That is the first crossing whose row is written entirely
+  after the enable.
 * When it rejoins from quarantine, the joining bit is set and S_l is the
   first crossing of the clean run that allowed the rejoin.
 
@@ -237,8 +238,8 @@ of these holds:
 * software sets the force-quarantine bit.
 
 Each cause is shown in the link status until the link rejoins. The clean run
-counts consecutive clean crossings. It restarts at zero on an errored crossing
-and on a write that changes the arrival delay.
+counts consecutive clean crossings and saturates at 65,535. It restarts at
+zero on an errored crossing and on a write that changes the arrival delay.
 
 A quarantined link is tested for rejoin only at strobes. At each strobe, after
 the row that the strobe closes has been scored, the link rejoins when
@@ -272,10 +273,12 @@ the event's frame-error, BCID-mismatch and missing flags.
 Every crossing, each queued entry whose window start is more than 510
 crossings older than K (signed difference) is marked expired, and stays so.
 An event is window-lost when it was accepted before the first strobe, when its
-entry is expired or strobe-error, or when,
-at the time its first row is read, its window start is more than 510
-crossings older than the last crossing written to the link's ring. A row is
-never read after a newer crossing has overwritten it. When a later row of the
+entry is expired or strobe-error, or when, at the time its first row is read,
+its window start is more than 510 crossings older than the last crossing
+written to the link's ring. In crossing K that last crossing is K - 1 - D for
+a link with arrival delay D. Because an entry is expired once K - S passes
+510, a copy starts at most 509 - D crossings behind the last row written (509
+at D = 0). A row is never read after a newer crossing has overwritten it. When a later row of the
 window is more than 511 crossings older than the last crossing written at the
 time it is to be read, the copy stops and the event is window-lost as well.
 Strobes eight cycles apart leave every copy time enough, so this happens only
@@ -716,7 +719,9 @@ A write of ``LINK_CTRL`` that changes the arrival delay has three more wait
 states than other transfers, so PREADY is high in its fifth access cycle. The
 write is refused, and writes no field, unless both of these hold:
 
-* the link is disabled or quarantined in each of the first four access cycles,
+* the link is disabled or quarantined in each of the first four access
+  cycles, where the state in a cycle is the one left by the writes completed
+  before the transfer and by the strobes two or more cycles earlier,
 * the link's builder has read the window of every accepted event whose live
   mask includes the link.
 
@@ -729,14 +734,14 @@ points the outcome is not specified. A disabled link is judged by the same
 rule, so a write that enables a link and sets its delay at once is allowed when
 the link was disabled and holds no such event.
 
-When the write is taken, a strobe in its third, fourth or fifth access cycle
-neither counts in the clean run nor rejoins the link, even if it ends a clean
-run. The clean run starts again at zero with the row closed by the first strobe
-after the fifth access cycle, which is written under the new delay. A strobe in
-the second access cycle or earlier that ends a clean run rejoins the link, and
-the write is then refused because the link is active in the fourth access
-cycle. A refused write leaves the clean run and the rejoin as they would be
-without it.
+The first condition therefore sees the strobes up to the second access cycle,
+and a strobe there that rejoins the link refuses the write. When the write is
+taken, a strobe in its third, fourth or fifth access cycle neither counts in
+the clean run nor rejoins the link, even if it ends a clean run. The clean run
+starts again at zero with the row closed by the first strobe after the fifth
+access cycle, which is written under the new delay. A refused write leaves the
+clean run and the rejoin as they would be without it, so such a strobe then
+counts and rejoins the link as usual.
 
 Counters
 ~~~~~~~~
@@ -814,8 +819,12 @@ Accept and a write of ``LINK_CTRL``             the accept sees the link state b
 Strobe and a write of ``LINK_HEALTH`` or        the row that the strobe closes is scored with the
 ``LINK_STUCK``                                  old fields, and the rejoin is tested with the old count
 Strobe and a write of ``LINK_CTRL``             the rejoin is tested with the old force-quarantine and
-                                                auto-rejoin bits. A force set by the write keeps a
-                                                link that rejoins at this strobe quarantined, with
-                                                the forced cause only
+                                                auto-rejoin bits
+Strobe that rejoins a link and a write of       the link rejoins and is quarantined by the force at
+``LINK_CTRL`` that sets force-quarantine        once. The score is zero, forced is the only cause,
+                                                the joining bit and clean-since crossing are those of
+                                                the rejoin, and the clean run goes on counting. The
+                                                link is not active in any cycle, so an accept in the
+                                                strobe's cycle or the next leaves it out
 Two accepts for the same crossing               both queued as separate events
 ==============================================  =========================================================
