@@ -17,9 +17,11 @@ module sch_builder_cover
                   commit_lost && !head_expired && !head_q.strobe_error);
   window_expired_in_queue :
   cover property (@(posedge clk_i) disable iff (!rst_ni) commit_lost && head_expired);
-  window_at_oldest_row :
+  // An entry expires once K - S passes 510 while the newest row is K - 1 - D, so no copy starts
+  // older than 509.
+  window_at_oldest_reachable_row :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  commit_copy && head_age == SCH_XING_W'(SCH_RING_REACH));
+                  commit_copy && head_age == SCH_XING_W'(SCH_RING_REACH - 1));
   derandomizer_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) head_live && slots_full);
 
