@@ -353,6 +353,7 @@ class Event:
         self.queued = None
         self.evid_jump = False
         self.strobe_error = False
+        self.early = False
         self.split_links = set()
         self.seen = {}
         self.absent = set()
@@ -484,6 +485,8 @@ class RodModel:
         for link, queue in enumerate(self.pending):
             delay = self.links[link].delay
             for event in queue:
+                if event.early:
+                    continue
                 if event.queued is not False and sdiff16(event.start + event.window - 1 + delay, self.crossing) >= 0:
                     event.split_links.add(link)
 
@@ -577,11 +580,12 @@ class RodModel:
 
     # accepts
     def on_accept(self, bcid: int, evid: int):
-        if not self.enable or not self.started:
+        if not self.enable:
             return
         edge = self.edge
         event = Event(len(self.events))
         event.edge = edge
+        event.early = not self.started
         event.crossing = self.crossing
         event.evid = evid
         event.bcid = bcid
@@ -617,17 +621,19 @@ class RodModel:
         event.coefs = self.banks[bank]
         event.start = accepted + event.offset
 
+        # before the first strobe there is no crossing, so the event is lost and nothing is compared
         event.numbering = self.numbering
-        event.evid_jump = evid != self.announced_evid
+        event.evid_jump = evid != self.announced_evid and not event.early
         event.strobe_error = (
-            self.irregular_crossing is not None
+            not event.early
+            and self.irregular_crossing is not None
             and self.crossing - self.irregular_crossing < STROBE_ERROR_SPAN
             and sdiff16(event.start, self.irregular_crossing) < 0
         )
 
         # live mask
         for link in self.links:
-            live = link.active and (not link.joining or sdiff16(event.start, link.clean_since) >= 0)
+            live = link.active and (event.early or not link.joining or sdiff16(event.start, link.clean_since) >= 0)
             if edge <= link.uncertain_until:
                 event.live.append(None)
                 self.live_unjudged += 1
@@ -695,7 +701,7 @@ class RodModel:
         return self.crossing - 1 - event.delays[link] >= last_row
 
     def must_lose(self, event: Event, link: int) -> bool:
-        if self.strobe_error_of(event, link):
+        if event.early or self.strobe_error_of(event, link):
             return True
         return event.crossing - 2 - event.delays[link] - event.start > RING_REACH
 
@@ -1238,16 +1244,15 @@ class RodModel:
             if force and enable and not link.quarantined:
                 link.quarantined = True
                 link.cause_forced = True
-            release = link.force and not force
             forced = link.quarantined and not was_quarantined
             link.force = force
             link.status.set(edge, link.status_value())
             link.clean.set(edge, self.clean_value(link))
 
-            # enable and disable apply from the next accept, but a forced quarantine, or a rejoin
-            # that this write allows, may wait for a crossing close that the specification leaves
-            # open, so accepts up to the next close are not judged
-            if forced or (link.quarantined and (release or data & 4)):
+            # enable and disable apply from the next accept, but a forced quarantine may wait for a
+            # crossing close that the specification leaves open, so accepts up to the next close are
+            # not judged. a rejoin that this write allows is made only by a later strobe.
+            if forced:
                 self.health_changed(link, until=edge + 2 * STROBE_PERIOD + HEALTH_SLACK_AFTER, look_back=False)
         elif offset == REG_LINK_HEALTH:
             link.error_weight = data & 0xFF

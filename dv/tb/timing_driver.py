@@ -43,6 +43,8 @@ class TimingDriver:
         self.busy_seen = {}
         self.issued = []
         self.vetoed = []
+        self.direct = {}
+        self.direct_issued = []
 
     # planning
     def request(self, crossing: int, target=None, offset=None, evid=None, force: bool = False):
@@ -56,6 +58,13 @@ class TimingDriver:
             raise ValueError(f"accept in crossing {crossing} cannot name crossing {target}")
         self.requests[crossing] = AcceptRequest(crossing, target, offset, evid, force)
         self.targets.append(target)
+
+    # an accept in a given cycle while no strobes run, as before the first strobe after a reset,
+    # issued whatever busy says
+    def accept_at(self, cycle: int, bcid: int, evid: int | None = None):
+        if cycle in self.direct:
+            raise ValueError(f"two direct accepts planned in cycle {cycle}")
+        self.direct[cycle] = (bcid % self.orbit, evid)
 
     def plan_poisson(self, rate_mhz: float, first: int, last: int):
         probability = rate_mhz * 0.025
@@ -88,6 +97,9 @@ class TimingDriver:
         # return (strobe, strobe_bcid, strobe_evid, accept, accept_bcid, accept_evid) for one cycle
         if self.crossing >= 0:
             self.busy_seen[self.crossing] = self.busy_seen.get(self.crossing, False) or busy
+        direct = self.direct.pop(cycle, None)
+        if direct is not None:
+            return self.direct_accept(cycle, direct)
         if not self.running:
             return 0, 0, 0, 0, 0, 0
 
@@ -123,6 +135,15 @@ class TimingDriver:
                 self.issued.append((cycle, request, accept_evid))
                 self.next_evid = (accept_evid + 1) & EVID_MASK
         return strobe, strobe_bcid, announced, accept, accept_bcid, accept_evid
+
+    def direct_accept(self, cycle: int, direct: tuple):
+        if self.running:
+            raise ValueError(f"direct accept in cycle {cycle} while strobes run")
+        bcid, evid = direct
+        evid = self.next_evid if evid is None else evid & EVID_MASK
+        self.direct_issued.append((cycle, bcid, evid))
+        self.next_evid = (evid + 1) & EVID_MASK
+        return 0, 0, 0, 1, bcid, evid
 
     def vetoed_by_busy(self, crossing: int) -> bool:
         if not self.honor_busy:
