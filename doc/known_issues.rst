@@ -34,30 +34,6 @@ feature is missing, and no data corruption or hang is known.
        shares came out as 0.497, 0.150, 0.175 and 0.177. Its wait bound
        needed 7 x S + 2 grants, and the scheduler proof's induction did not
        finish within the 600 s limit at depth 4 or 2.
-   * - Accept before the first strobe after reset
-     - The specification gives no crossing, BCID or announced event ID
-       before the first strobe, so it leaves open what an accept does when
-       the block is enabled before strobes start. A probe found that the
-       block queues such an accept, counts it in ``ACCEPTS``, and flags an
-       event ID jump in ``EVID_MISMATCH`` and ``STICKY``. Its window is
-       computed from crossing 0 and a BCID of 0, so every enabled link,
-       which is still joining, is normally left out of it. The reference
-       model ignores accepts before the first strobe, and no test sends
-       one. The specification needs a rule for this case.
-   * - Rejoin after a lowered rejoin count (found by reading the design)
-     - The link ingress tests the rejoin count in every cycle, while the
-       model tests it only at strobes. A rejoin count written below the clean
-       run of a quarantined link therefore rejoins it up to one crossing
-       earlier than the model predicts. The specification does not say
-       whether the test is made only at strobes. No test lowers the count in
-       that state, so no run has shown the difference.
-   * - Cover point ``window_at_oldest_row`` not hit (``make coverage``)
-     - The point, a copy committed at an age of exactly 510 crossings, was
-       hit by ``test_top_directed::test_oldest_ring_entry`` before the review
-       fixes of the event builder and the trigger synchronizer, and is not
-       hit since, also with accepts at ages 509 to 511 added to that test. It
-       is waived in ``dv/coverage/report.py`` with this reason until a test
-       reaches it again or it is shown unreachable.
    * - Short rate run in ``make test`` (``test_top_targets::test_rate``,
        reported as expected to fail when the latency is above the target)
      - The short run measures 661 cycles at the 99.9th percentile over 1,009

@@ -13,10 +13,7 @@ WAIVERS = ROOT / "dv" / "coverage" / "waivers.vlt"
 TARGET = 90.0
 
 # cover points that may stay at zero hits, by label, each with its reason
-WAIVED_COVER_POINTS: dict[str, str] = {
-    "window_at_oldest_row": "unreachable: an entry is expired once K - S passes 510 and the newest row is K - 1 - D, so a copy "
-    "starts at an age of 509 at most (test_top_oldest_row copies at K - S = 510 up to cycle 3 of a crossing and loses it later)",
-}
+WAIVED_COVER_POINTS: dict[str, str] = {}
 
 WAIVER = re.compile(r'^coverage_off -file "\*/(?P<file>\S+)" -lines (?P<line>\d+)\S*\s+// (?P<text>.+)$')
 SUMMARY = re.compile(r"^\s+(?P<kind>line|branch|user)\s+: \S+% \(\s*(?P<hit>\d+)/\s*(?P<total>\d+)\)$", re.M)
