@@ -1,5 +1,4 @@
 import cocotb
-import pytest
 
 from model.rod_model import (
     EV_ACCEPTS_LOST,
@@ -24,12 +23,6 @@ SMALLEST = BuildConfig(links=4, channels=6, max_window=5, sample_width=10, pipel
 
 STICKY_ACCEPT_LOST = 1 << 1
 EVID_MASK = 0xFFFFFF
-
-FIRST_STROBE_ERROR = pytest.mark.xfail(
-    strict=True,
-    reason="a link enabled before the first strobe counts one errored crossing in ERRORS, and 16 in its score, at that strobe",
-)
-
 
 class EarlyBench(Bench):
 
@@ -290,26 +283,21 @@ def run_early(testcase: str, seed: int):
     )
 
 
-@FIRST_STROBE_ERROR
 def test_early_accepts_at_power_up():
     run_early("early_accepts_at_power_up", 601)
 
 
-@FIRST_STROBE_ERROR
 def test_early_accepts_fill_queue():
     run_early("early_accepts_fill_queue", 607)
 
 
-@FIRST_STROBE_ERROR
 def test_early_accepts_after_reset():
     run_early("early_accepts_after_reset", 613)
 
 
-@FIRST_STROBE_ERROR
 def test_early_accept_takes_swap():
     run_early("early_accept_takes_swap", 619)
 
 
-@FIRST_STROBE_ERROR
 def test_early_accepts_before_swap():
     run_early("early_accepts_before_swap", 631)
