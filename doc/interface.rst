@@ -133,6 +133,11 @@ any of them is set or a second frame arrived.
 Rows are written for every link every crossing, whether the link is enabled
 or not.
 
+Frames before the first strobe after reset belong to no interval and are
+ignored. That strobe opens crossing 1 and closes no interval, so it writes no
+row and scores no link. It adds nothing to the error score, ``ERRORS``, the
+clean run or the run of missing crossings that the stuck limit counts.
+
 Timing interface
 ----------------
 
@@ -166,12 +171,26 @@ the event is tagged with. All crossing arithmetic is modulo 2^16.
 The accept's event ID is compared with the event ID that the most recent
 strobe announced (the same-cycle strobe, if any). A difference flags the
 event as an event ID jump in all its fragments and increments the event ID
-mismatch counter. Only queued accepts are compared and counted.
+mismatch counter. Only queued accepts from the first strobe on are compared
+and counted.
 
 Accepts are ignored while the global enable is clear or while the block is in
 reset. An accept that finds the accept queue full (16 events) is dropped,
 increments the lost-accept counter, sets the sticky accept-lost bit, and the
 next queued event carries the accepts-lost flag.
+
+An accept taken before the first strobe after reset is evaluated against no
+crossing. While the global enable is set, it is queued and counted in
+``ACCEPTS`` like any other accept, and it takes its bank, W and event ID tag
+in the same way, including the bank swap. Its event is window-lost from the
+start, so it reads no row and does not wait for one. Every live link sends a
+window-lost fragment for it, with the BCID and event ID of the accept, and no
+later irregular strobe marks it strobe-error. Its live mask holds every link
+that is active at the accept, without the joining check, because the event has
+no window start. Its event ID is not compared, so it never flags an
+event ID jump. An accept in the same cycle as the first strobe is evaluated
+against the crossing that this strobe opens, like any later accept. The
+accepts-lost flag and the drop on a full queue apply as to any other accept.
 
 Live links and health
 ---------------------
@@ -189,9 +208,10 @@ Joining
 A link joins in two ways:
 
 * When software enables it, the joining bit is set and S_l becomes K + 1 - D,
-  where K is the crossing current in the cycle in which the write completes
-  (opened by a strobe in that cycle, if any) and D the arrival delay. That is
-  the first crossing whose row is written entirely after the enable.
+  where K is the crossing counter in the cycle in which the write completes
+  (counting a strobe in that cycle, and zero before the first strobe) and D
+  the arrival delay. That is the first crossing whose row is written entirely
+  after the enable.
 * When it rejoins from quarantine, the joining bit is set and S_l is the
   first crossing of the clean run that allowed the rejoin.
 
@@ -218,12 +238,20 @@ of these holds:
 * software sets the force-quarantine bit.
 
 Each cause is shown in the link status until the link rejoins. The clean run
-counts consecutive clean crossings. It restarts at zero on an errored crossing
-and on a write that changes the arrival delay. A quarantined link rejoins when
-force-quarantine is clear, auto-rejoin is set, and the clean run reaches the
-rejoin count (a count of zero acts as one). At the rejoin the score and the
-causes clear. Because the score saturates at the limit and clears at the
-rejoin, the clean run alone decides when a link comes back.
+counts consecutive clean crossings and saturates at 65,535. It restarts at
+zero on an errored crossing and on a write that changes the arrival delay.
+
+A quarantined link is tested for rejoin only at strobes. At each strobe, after
+the row that the strobe closes has been scored, the link rejoins when
+force-quarantine is clear, auto-rejoin is set and the clean run has reached the
+rejoin count (a count of zero acts as one). These fields are taken as in force
+before the strobe's own cycle (see Requests that meet). A strobe whose row
+sets a cause does not rejoin the link. A write of ``LINK_STUCK``,
+``LINK_CTRL`` or ``LINK_HEALTH`` between strobes never rejoins a link by
+itself, so a rejoin count lowered below the clean run, a released force or a
+newly set auto-rejoin takes effect at the next strobe. At the rejoin the score
+and the causes clear. Because the score saturates at the limit and clears at
+the rejoin, the clean run alone decides when a link comes back.
 
 Clearing a link's enable clears its quarantine, causes, score, clean run and
 joining bit. The arrival delay can be changed only while the link is disabled
@@ -244,10 +272,13 @@ the event's frame-error, BCID-mismatch and missing flags.
 
 Every crossing, each queued entry whose window start is more than 510
 crossings older than K (signed difference) is marked expired, and stays so.
-An event is window-lost when its entry is expired or strobe-error, or when,
-at the time its first row is read, its window start is more than 510
-crossings older than the last crossing written to the link's ring. A row is
-never read after a newer crossing has overwritten it. When a later row of the
+An event is window-lost when it was accepted before the first strobe, when its
+entry is expired or strobe-error, or when, at the time its first row is read,
+its window start is more than 510 crossings older than the last crossing
+written to the link's ring. In crossing K that last crossing is K - 1 - D for
+a link with arrival delay D. Because an entry is expired once K - S passes
+510, a copy starts at most 509 - D crossings behind the last row written (509
+at D = 0). A row is never read after a newer crossing has overwritten it. When a later row of the
 window is more than 511 crossings older than the last crossing written at the
 time it is to be read, the copy stops and the event is window-lost as well.
 Strobes eight cycles apart leave every copy time enough, so this happens only
@@ -688,7 +719,9 @@ A write of ``LINK_CTRL`` that changes the arrival delay has three more wait
 states than other transfers, so PREADY is high in its fifth access cycle. The
 write is refused, and writes no field, unless both of these hold:
 
-* the link is disabled or quarantined in each of the first four access cycles,
+* the link is disabled or quarantined in each of the first four access
+  cycles, where the state in a cycle is the one left by the writes completed
+  before the transfer and by the strobes two or more cycles earlier,
 * the link's builder has read the window of every accepted event whose live
   mask includes the link.
 
@@ -701,14 +734,14 @@ points the outcome is not specified. A disabled link is judged by the same
 rule, so a write that enables a link and sets its delay at once is allowed when
 the link was disabled and holds no such event.
 
-When the write is taken, a strobe in its third, fourth or fifth access cycle
-neither counts in the clean run nor rejoins the link, even if it ends a clean
-run. The clean run starts again at zero with the row closed by the first strobe
-after the fifth access cycle, which is written under the new delay. A strobe in
-the second access cycle or earlier that ends a clean run rejoins the link, and
-the write is then refused because the link is active in the fourth access
-cycle. A refused write leaves the clean run and the rejoin as they would be
-without it.
+The first condition therefore sees the strobes up to the second access cycle,
+and a strobe there that rejoins the link refuses the write. When the write is
+taken, a strobe in its third, fourth or fifth access cycle neither counts in
+the clean run nor rejoins the link, even if it ends a clean run. The clean run
+starts again at zero with the row closed by the first strobe after the fifth
+access cycle, which is written under the new delay. A refused write leaves the
+clean run and the rejoin as they would be without it, so such a strobe then
+counts and rejoins the link as usual.
 
 Counters
 ~~~~~~~~
@@ -735,6 +768,8 @@ Stuck link or error flood          link ingress      quarantine, no fragments fr
 Link fails mid-event               row status        fragment sent with the window status flags
 Window overwritten before read     event builder     window-lost flag, samples taken as zero
 Accept waits past the ring         synchronizer      expired entry, window-lost fragment at once
+Accept before the first strobe     synchronizer      window-lost fragment at once, no event ID or
+                                                     joining check
 Irregular strobe                   synchronizer      sticky, counter, strobe-error and window-lost
                                                      flags on windows that start before it, and on
                                                      queued windows whose rows are not all written
@@ -756,9 +791,10 @@ Requests that meet
 A register write completes in the cycle in which PREADY is high. Frames,
 strobes and accepts from the next cycle on see the written value, and those in
 the completing cycle or earlier see the old one. In particular, a strobe
-writes the row that it closes, and scores the link by it, with the arrival
-delay, orbit length, error weight, error limit, stuck limit and rejoin count in
-force before its own cycle, and the clean-since crossing of an enable is
+writes the row that it closes, scores the link by it and tests its rejoin with
+the arrival delay, orbit length, error weight, error limit, stuck limit,
+rejoin count, force-quarantine bit and auto-rejoin bit in force before its own
+cycle, and the clean-since crossing of an enable is
 counted from the crossing that is current in the cycle in which the write
 completes. An
 accept sees the link health and live state of the cycles before its own, and
@@ -781,6 +817,14 @@ Accept and a write of ``AMP_MIN``               cannot meet on one bank: the acc
                                                 idle, so its minimum holds
 Accept and a write of ``LINK_CTRL``             the accept sees the link state before the write
 Strobe and a write of ``LINK_HEALTH`` or        the row that the strobe closes is scored with the
-``LINK_STUCK``                                  old fields
+``LINK_STUCK``                                  old fields, and the rejoin is tested with the old count
+Strobe and a write of ``LINK_CTRL``             the rejoin is tested with the old force-quarantine and
+                                                auto-rejoin bits
+Strobe that rejoins a link and a write of       the link rejoins and is quarantined by the force at
+``LINK_CTRL`` that sets force-quarantine        once. The score is zero, forced is the only cause,
+                                                the joining bit and clean-since crossing are those of
+                                                the rejoin, and the clean run goes on counting. The
+                                                link is not active in any cycle, so an accept in the
+                                                strobe's cycle or the next leaves it out
 Two accepts for the same crossing               both queued as separate events
 ==============================================  =========================================================

@@ -64,8 +64,11 @@ module sch_link_ingress
   logic [15:0] error_limit_q;
   logic [15:0] stuck_limit_q;
   logic [15:0] rejoin_count_q;
+  logic force_quarantine_q;
+  logic auto_rejoin_q;
 
   // open interval
+  logic interval_open;
   logic held_valid;
   logic held_extra;
   logic held_error;
@@ -126,7 +129,8 @@ module sch_link_ingress
   // own cycle lands in the new interval. The registers show a write in the cycle that answers it,
   // and one stage of control is enough for accepts. A row is closed in the tick, one cycle after
   // its strobe, so the fields used at a close (delay, orbit and the health fields) take a second
-  // stage, and a write in the strobe's own cycle reaches only rows closed by later strobes.
+  // stage, and a write in the strobe's own cycle reaches only rows closed by later strobes. The
+  // rejoin test at a close takes its force and auto-rejoin bits from that stage as well.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_valid_q <= 1'b0;
@@ -137,6 +141,8 @@ module sch_link_ingress
       error_limit_q <= '0;
       stuck_limit_q <= '0;
       rejoin_count_q <= '0;
+      force_quarantine_q <= 1'b0;
+      auto_rejoin_q <= 1'b0;
     end else begin
       frame_valid_q <= frame_valid_i;
       ctrl_q <= ctrl_i;
@@ -146,6 +152,8 @@ module sch_link_ingress
       error_limit_q <= ctrl_q.error_limit;
       stuck_limit_q <= ctrl_q.stuck_limit;
       rejoin_count_q <= ctrl_q.rejoin_count;
+      force_quarantine_q <= ctrl_q.force_quarantine;
+      auto_rejoin_q <= ctrl_q.auto_rejoin;
     end
   end
 
@@ -155,6 +163,16 @@ module sch_link_ingress
   end
 
   // open interval
+
+  // The first tick after reset closes no interval, because frames before the first strobe belong to
+  // no crossing. It writes no row and scores nothing.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interval_open <= 1'b0;
+    end else if (xing_tick_i) begin
+      interval_open <= 1'b1;
+    end
+  end
 
   // The first frame of the interval is held until the next tick writes it, so the row, its
   // status and the slot are all taken at one point with one arrival delay.
@@ -210,7 +228,7 @@ module sch_link_ingress
                        row_status.bcid_mismatch || held_extra;
 
   // ring
-  assign ring_write = xing_tick_i;
+  assign ring_write = xing_tick_i && interval_open;
 
   sch_ram_1p #(
       .DEPTH(SCH_RING_DEPTH),
@@ -228,11 +246,13 @@ module sch_link_ingress
   assign ring_rdata_o = ram_rdata[SamplesW-1:0];
   assign ring_rstatus_o = row_status_t'(ram_rdata[SamplesW+:StatusW]);
 
-  // Reset to crossing -1, so no window from crossing 0 on looks written before its row is.
+  // Reset to crossing -1, so no window from crossing 0 on looks written before its row is. The first
+  // tick moves it to crossing -D although it writes no row, because a value held at -1 would show
+  // rows -D + 1 to -1 as written before their strobes. No live window reaches row -D.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_xing <= '1;
-    end else if (ring_write) begin
+    end else if (xing_tick_i) begin
       written_xing <= open_xing;
     end
   end
@@ -241,7 +261,7 @@ module sch_link_ingress
 
   // crossings scored while enabled
   assign enable_rise = ctrl_q.enable && !enabled;
-  assign close = xing_tick_i && enabled;
+  assign close = xing_tick_i && interval_open && enabled;
 
   // score candidates
   assign score_raised = {1'b0, score} + (CountW + 1)'(error_weight_q);
@@ -262,7 +282,7 @@ module sch_link_ingress
 
   always_comb begin
     clean_next = clean_run;
-    clean_reaches = clean_run >= rejoin_target;
+    clean_reaches = 1'b0;
     if (close) begin
       clean_next = row_errored ? '0 : clean_raised;
       clean_reaches = !row_errored && (clean_raised >= rejoin_target);
@@ -280,9 +300,10 @@ module sch_link_ingress
   assign set_stuck = close && row_status.missing && stuck_hit;
   assign set_score = close && (row_errored ? score_hit_up : score_hit_down);
 
-  // A rejoin is held off from the cycle in which a delay write is taken until delay_write_q clears
-  // the clean run, because that run was counted under the old delay.
-  assign rejoin = quarantined && !ctrl_q.force_quarantine && ctrl_q.auto_rejoin && clean_reaches &&
+  // A rejoin is tested only at a close, so a lowered rejoin count or a released force waits for the
+  // next strobe. It is held off from the cycle in which a delay write is taken until delay_write_q
+  // clears the clean run, because that run was counted under the old delay.
+  assign rejoin = quarantined && !force_quarantine_q && auto_rejoin_q && clean_reaches &&
                   !set_stuck && !set_score && !delay_commit_i && !delay_write_i;
 
   assign join_age = xing_i - clean_since;
@@ -320,9 +341,11 @@ module sch_link_ingress
           missing_run <= row_status.missing ? missing_raised : '0;
         end
 
+        // A force written in the strobe's own cycle acts after the rejoin, so the link goes
+        // straight back to a forced quarantine rather than showing active for a cycle.
         if (rejoin) begin
-          quarantined <= 1'b0;
-          cause_forced <= 1'b0;
+          quarantined <= set_forced;
+          cause_forced <= set_forced;
           cause_stuck <= 1'b0;
           cause_score <= 1'b0;
           score <= '0;
@@ -389,7 +412,21 @@ module sch_link_ingress
                    !enabled |-> !quarantined && !joining && score == '0 && clean_run == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_extra |-> held_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rejoin |-> clean_next != '0 && !ctrl_q.force_quarantine);
+                   rejoin |-> clean_next != '0 && !force_quarantine_q);
+
+  // the first tick after reset writes no row and scores nothing
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !interval_open |-> !ring_write && !close);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !interval_open |=> !errored_q);
+
+  // a force taken with a rejoin keeps the link quarantined on the forced cause alone
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rejoin && set_forced && ctrl_q.enable |=>
+                   quarantined && cause_forced && !cause_stuck && !cause_score && score == '0);
+
+  // a quarantined link rejoins only at a close
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rejoin |-> close);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   quarantined && ctrl_q.enable && !xing_tick_i |=> quarantined);
 
   // the delay moves only with its write pulse, which restarts the clean run
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(ctrl_i.delay) |-> delay_write_i);
@@ -401,6 +438,15 @@ module sch_link_ingress
   assign health_used = {error_weight_q, error_limit_q, stuck_limit_q};
   assert property (@(posedge clk_i) disable iff (!rst_ni) close |-> health_used == $past(
       health_ctrl, 2
+  ));
+
+  // the rejoin test at a close uses the fields from before its strobe's cycle as well
+  logic [17:0] rejoin_ctrl;
+  logic [17:0] rejoin_used;
+  assign rejoin_ctrl = {ctrl_i.force_quarantine, ctrl_i.auto_rejoin, ctrl_i.rejoin_count};
+  assign rejoin_used = {force_quarantine_q, auto_rejoin_q, rejoin_count_q};
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close |-> rejoin_used == $past(
+      rejoin_ctrl, 2
   ));
 
   // joining ends only by age, once no window before S_l can be read

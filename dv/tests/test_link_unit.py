@@ -74,6 +74,7 @@ ACCEPT = [
     ("evid_jump", 1),
     ("accepts_lost", 1),
     ("strobe_error", 1),
+    ("window_lost", 1),
 ]
 SYNC_STATUS = [
     ("active_bank", 1),
@@ -153,6 +154,8 @@ class IngressModel:
         self.rows = {}
         self.written = XING_MOD - 1
         self.errored = 0
+        self.rejoins = 0
+        self.opened = False
         self.clear()
 
     def clear(self):
@@ -165,6 +168,13 @@ class IngressModel:
 
     def close(self, xing, ctrl, frames, bcid):
         row_xing = (xing - ctrl["delay"]) % XING_MOD
+
+        # the first strobe after reset closes no interval, and the written crossing still moves on
+        if not self.opened:
+            self.opened = True
+            self.written = row_xing
+            return
+
         expected_byte = ((bcid - ctrl["delay"]) % ORBIT) & 0xFF
         if frames:
             samples, byte, error = frames[0]
@@ -216,11 +226,13 @@ class IngressModel:
             self.score = 0
             self.joining = True
             self.clean_since = self.run_start
+            self.rejoins += 1
 
     def age_join(self, xing):
         if self.joining and signed16(xing - self.clean_since) >= JOIN_SPAN:
             self.joining = False
 
+    # a write never rejoins a link, which waits for the next close
     def control(self, ctrl, xing, delay_write):
         if not ctrl["enable"]:
             self.enabled = False
@@ -235,7 +247,6 @@ class IngressModel:
         if ctrl["force_quarantine"]:
             self.quarantined = True
             self.causes.add("forced")
-        self.try_rejoin(ctrl)
 
 
 class IngressBench:
@@ -265,6 +276,8 @@ class IngressBench:
         self.rows_checked = 0
         self.states_checked = 0
         self.frames = []
+        self.watch = False
+        self.unwritten_reads = 0
         assert len(dut.ctrl_i) == width(LINK_CTRL)
         assert len(dut.health_o) == width(LINK_HEALTH)
 
@@ -343,12 +356,18 @@ class IngressBench:
             return self.model.written % RING_DEPTH
         return self.rng.choice(slots)
 
-    async def crossing(self, profile, change=None, delay_write=False):
+    # A change in phase 0 is a write that completes in the strobe's own cycle, so the model takes it
+    # after the close. With watch set, health is compared in every cycle, which holds only for
+    # changes that the model does not apply at once.
+    async def crossing(self, profile, change=None, delay_write=False, change_phase=4):
         dut = self.dut
         frames = self.make_frames(profile)
         phases = sorted(self.rng.sample(range(PERIOD), len(frames)))
+        deferred = None
         for phase in range(PERIOD):
             await FallingEdge(dut.clk_i)
+            if self.watch:
+                self.check_health()
             dut.frame_valid_i.value = 0
             dut.xing_tick_i.value = 0
             dut.delay_write_i.value = 0
@@ -357,17 +376,29 @@ class IngressBench:
 
             # the strobe of this crossing came in phase 0, so the tick follows one cycle later
             if phase == 1:
+                opened = self.model.opened
                 self.model.close(self.xing, self.ctrl, self.frames, self.bcid)
                 self.frames = frames
                 self.xing = (self.xing + 1) % XING_MOD
                 self.bcid = (self.bcid + 1) % ORBIT
                 self.model.age_join(self.xing)
+                if deferred is not None:
+                    self.ctrl = deferred
+                    self.model.control(self.ctrl, self.xing, delay_write)
                 dut.xing_tick_i.value = 1
                 dut.xing_i.value = self.xing
                 dut.xing_bcid_i.value = self.bcid
-                refused = self.last_data is not None and self.rng.random() < 0.5
-                if refused:
-                    dut.ring_req_i.value = pack(RING_REQ, {"valid": 1, "addr": self.pick_read()})
+                # the first tick after reset writes no row, so a read of its slot is granted and
+                # returns the row from before the reset
+                unwritten = self.model.written % RING_DEPTH
+                if not opened and unwritten in self.model.rows:
+                    dut.ring_req_i.value = pack(RING_REQ, {"valid": 1, "addr": unwritten})
+                    self.pending_read = unwritten
+                    self.unwritten_reads += 1
+                else:
+                    refused = opened and self.last_data is not None and self.rng.random() < 0.5
+                    if refused:
+                        dut.ring_req_i.value = pack(RING_REQ, {"valid": 1, "addr": self.pick_read()})
             elif phase == 0 or self.rng.random() < 0.6:
                 slot = self.pick_read()
                 if slot is not None:
@@ -382,22 +413,68 @@ class IngressBench:
 
             if phase == 4:
                 self.check_health()
-                if change:
-                    self.ctrl.update(change)
-                    dut.ctrl_i.value = pack(LINK_CTRL, self.ctrl)
-                    dut.delay_write_i.value = int(delay_write)
+            if phase == change_phase and change:
+                updated = dict(self.ctrl, **change)
+                dut.ctrl_i.value = pack(LINK_CTRL, updated)
+                dut.delay_write_i.value = int(delay_write)
+                if phase == 0:
+                    deferred = updated
+                else:
+                    self.ctrl = updated
                     self.model.control(self.ctrl, self.xing, delay_write)
 
+            # the grant is sampled before the edge, which changes it in the tick's cycle
+            await ReadOnly()
+            granted = read(dut.ring_gnt_o)
             await RisingEdge(dut.clk_i)
             await ReadOnly()
 
             # the ring refuses reads only in the cycle that it is written, and read data is defined
             # only in the cycle after a granted read
             if phase == 1 and refused:
-                assert read(dut.ring_gnt_o) == 0
+                assert granted == 0
             elif self.pending_read is not None:
-                assert read(dut.ring_gnt_o) == 1
+                assert granted == 1
             self.check_read()
+            self.errored_pulses += read(dut.errored_o)
+
+    # a reset in traffic, which leaves the rows of the ring in place
+    async def restart(self, delay):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        self.ctrl.update(enable=0, delay=delay)
+        for name, value in self.idle_inputs().items():
+            getattr(dut, name).value = value
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        rows = self.model.rows
+        self.model = IngressModel()
+        self.model.rows = rows
+        self.xing = 0
+        self.frames = []
+
+    # the link is enabled in the first cycle, and the frames come in later cycles, all before the
+    # first strobe
+    async def before_first_strobe(self, change, frames, cycles=16):
+        dut = self.dut
+        self.ctrl.update(change)
+        self.model.control(self.ctrl, self.xing, False)
+        dut.ctrl_i.value = pack(LINK_CTRL, self.ctrl)
+        for cycle in range(cycles):
+            await FallingEdge(dut.clk_i)
+            if cycle >= 3:
+                self.check_health()
+            dut.frame_valid_i.value = 0
+            index = cycle - 4
+            if index >= 0 and index % 2 == 0 and index // 2 < len(frames):
+                samples, byte, error = frames[index // 2]
+                dut.frame_valid_i.value = 1
+                dut.frame_data_i.value = samples | (byte << self.samples_w)
+                dut.frame_error_i.value = error
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
             self.errored_pulses += read(dut.errored_o)
 
     async def crossings(self, count, profile, **kwargs):
@@ -446,6 +523,8 @@ async def ingress_health(dut):
     await bench.crossings(40, CLEAN, change={"force_quarantine": 0, "auto_rejoin": 0})
     assert bench.model.quarantined
     await bench.crossings(10, CLEAN, change={"auto_rejoin": 1})
+    assert bench.model.quarantined
+    await bench.crossing(CLEAN)
     assert not bench.model.quarantined
 
     # the joining bit ages out after 1,024 crossings
@@ -476,6 +555,115 @@ async def ingress_health(dut):
     )
 
 
+@cocotb.test()
+async def ingress_rejoin_at_strobe(dut):
+    bench = IngressBench(dut, 19)
+    model = bench.model
+    await reset(dut, bench.idle_inputs())
+    await bench.crossings(4, CLEAN, change={"enable": 1})
+    await bench.crossings(30, CLEAN)
+
+    async def quarantine():
+        bench.watch = False
+        await bench.crossings(1, CLEAN, change={"force_quarantine": 1})
+        await bench.crossings(2, CLEAN)
+        bench.watch = True
+        await bench.crossings(1, CLEAN, change={"force_quarantine": 0, "rejoin_count": 1000})
+        assert model.quarantined
+
+    async def rejoined_at_next_strobe(change, change_phase=4):
+        before = model.rejoins
+        await bench.crossing(CLEAN, change=change, change_phase=change_phase)
+        assert model.quarantined and model.rejoins == before
+        await bench.crossing(CLEAN)
+        assert not model.quarantined and model.rejoins == before + 1
+
+    # a stuck link, then a rejoin count lowered below its clean run between strobes
+    await bench.crossings(8, DEAD)
+    assert "stuck" in model.causes
+    while model.clean_run < 8:
+        await bench.crossing(CLEAN)
+    bench.watch = True
+    await rejoined_at_next_strobe({"rejoin_count": model.clean_run - 3})
+
+    # a count written in the strobe's own cycle is used from the next strobe on
+    await quarantine()
+    before = model.rejoins
+    await bench.crossing(CLEAN, change={"rejoin_count": model.clean_run}, change_phase=0)
+    assert model.quarantined and model.rejoins == before
+    await bench.crossing(CLEAN)
+    assert not model.quarantined and model.rejoins == before + 1
+
+    # a count written in the cycle before the strobe is used by that strobe
+    await quarantine()
+    await rejoined_at_next_strobe({"rejoin_count": model.clean_run}, change_phase=PERIOD - 1)
+
+    # a released force and a set auto-rejoin wait for the next strobe as well
+    await quarantine()
+    bench.watch = False
+    await bench.crossings(1, CLEAN, change={"force_quarantine": 1, "rejoin_count": 4})
+    bench.watch = True
+    await rejoined_at_next_strobe({"force_quarantine": 0})
+    await quarantine()
+    await bench.crossings(1, CLEAN, change={"auto_rejoin": 0, "rejoin_count": 4})
+    await bench.crossings(3, CLEAN)
+    assert model.quarantined
+    await rejoined_at_next_strobe({"auto_rejoin": 1})
+
+    # a force written in the strobe's own cycle comes after that strobe's rejoin, and the link is
+    # never seen active in between
+    await quarantine()
+    await bench.crossings(1, CLEAN, change={"auto_rejoin": 0, "rejoin_count": 4})
+    await bench.crossing(CLEAN, change={"auto_rejoin": 1}, change_phase=PERIOD - 1)
+    before = model.rejoins
+    await bench.crossing(CLEAN, change={"force_quarantine": 1}, change_phase=0)
+    assert model.rejoins == before + 1 and model.causes == {"forced"}
+    await bench.crossings(4, CLEAN)
+
+    assert bench.states_checked > 8 * 30
+    dut._log.info("rejoins %d, health checks %d", model.rejoins, bench.states_checked)
+
+
+@cocotb.test()
+async def ingress_first_strobe(dut):
+    bench = IngressBench(dut, 23)
+    await reset(dut, bench.idle_inputs())
+
+    # every ring slot holds a row, so a row written by the first tick after a reset would show
+    await bench.crossings(RING_DEPTH + 8, NOISY)
+    strict = {"enable": 1, "error_weight": 8, "error_limit": 8, "stuck_limit": 1, "rejoin_count": 2}
+
+    # frames before the first strobe would quarantine the link by score if they were scored
+    await bench.restart(delay=3)
+    pulses = bench.errored_pulses
+    bad = [(bench.rng.getrandbits(bench.samples_w), 0x5A, 1) for _ in range(3)]
+    await bench.before_first_strobe(strict, bad)
+    bench.watch = True
+    await bench.crossing(CLEAN)
+    assert bench.model.written == XING_MOD - 3 and bench.model.clean_run == 0
+    await bench.crossings(6, CLEAN)
+    assert not bench.model.quarantined and bench.model.clean_run == 6
+    assert bench.errored_pulses == pulses
+
+    # without frames, a first strobe that closed a missing row would quarantine it as stuck
+    bench.watch = False
+    await bench.restart(delay=15)
+    await bench.before_first_strobe(strict, [])
+    bench.watch = True
+    await bench.crossings(4, CLEAN)
+    assert bench.model.written == (4 - 1 - 15) % XING_MOD
+    assert not bench.model.quarantined and bench.model.clean_run == 3
+
+    # later errored crossings still count and quarantine as usual
+    await bench.crossings(3, DEAD)
+    assert bench.model.causes == {"stuck", "score"}
+    await bench.crossings(4, CLEAN)
+    assert not bench.model.quarantined
+    assert bench.errored_pulses == pulses + bench.model.errored and bench.model.errored == 3
+    assert bench.unwritten_reads == 2
+    dut._log.info("rows %d, health checks %d", bench.rows_checked, bench.states_checked)
+
+
 # trigger synchronizer
 
 
@@ -488,6 +676,7 @@ class SyncModel:
         self.bcid = 0
         self.announced = 0
         self.last_strobe = None
+        self.opened = False
         self.guard = None
         self.armed = False
         self.bank = 0
@@ -508,6 +697,8 @@ class SyncModel:
                 # accepts queued before it: a link with delay D writes the rows from the strobe's
                 # crossing less D on from later frames
                 for entry in self.recent:
+                    if entry["window_lost"]:
+                        continue
                     gap = signed16(self.guard - (entry["start"] + entry["window"] - 1))
                     split = min(max(gap, 0), SPLIT_NONE)
                     if split < self.split_of(entry):
@@ -515,6 +706,7 @@ class SyncModel:
                         self.marked_at[id(entry)] = cycle
                         self.late_marks += 1
         self.last_strobe = (cycle, bcid)
+        self.opened = True
         self.xing = (self.xing + 1) % XING_MOD
         self.bcid = bcid
         self.announced = evid
@@ -537,9 +729,14 @@ class SyncModel:
         offset = gctrl[f"offset{self.bank}"]
         offset = offset - 256 if offset >= 128 else offset
         start = (crossing + offset) % XING_MOD
+
+        # before the first strobe there is no crossing, so the event is window-lost, every active
+        # link is live and no event ID is compared
+        early = not self.opened
         live = 0
         for link, state in enumerate(states):
-            if state["active"] and (not state["joining"] or signed16(start - state["clean_since"]) >= 0):
+            joined = early or not state["joining"] or signed16(start - state["clean_since"]) >= 0
+            if state["active"] and joined:
                 live |= 1 << link
         guard = self.guard is not None and signed16(self.xing - self.guard) < GUARD_SPAN
         entry = {
@@ -550,9 +747,10 @@ class SyncModel:
             "bank": self.bank,
             "seq": self.counts["accept"] % SEQ_MOD,
             "live": live,
-            "evid_jump": int(evid != self.announced),
+            "evid_jump": int(not early and evid != self.announced),
             "accepts_lost": int(self.lost_pending),
             "strobe_error": int(guard and signed16(start - self.guard) < 0),
+            "window_lost": int(early),
         }
         self.lost_pending = False
         self.counts["accept"] += 1
@@ -606,6 +804,8 @@ class SyncBench:
         self.next_bcid = SHORT_ORBIT - 200
         self.evid = 1000
         self.last_strobe_cycle = -100
+        self.strobes_from = 0
+        self.accept_cycles = set()
         self.expired_checks = 0
         self.quiet_checks = 0
         self.level_before = 0
@@ -673,7 +873,9 @@ class SyncBench:
         dut.strobe_i.value = 0
         strobe_now = False
         bcid = self.next_bcid
-        if cycle - self.last_strobe_cycle >= PERIOD:
+        if cycle < self.strobes_from:
+            pass
+        elif cycle - self.last_strobe_cycle >= PERIOD:
             strobe_now = True
             if irregular == "bcid":
                 bcid = (bcid + 5) % SHORT_ORBIT
@@ -690,7 +892,7 @@ class SyncBench:
 
         # accept
         dut.accept_i.value = 0
-        if rng.random() < accept_rate:
+        if rng.random() < accept_rate or cycle in self.accept_cycles:
             distance = rng.randrange(490, 530) if rng.random() < far else rng.randrange(0, 12)
             bcid = (model.bcid - distance) % SHORT_ORBIT
             evid = self.evid if rng.random() > 0.05 else self.evid + 7
@@ -765,6 +967,8 @@ class SyncBench:
             assert model.entries, f"cycle {cycle}: entry written without an accept"
             expected = model.entries.pop(0)
             got = entries[self.head % QUEUE_DEPTH]
+            if expected["window_lost"]:
+                got = dict(got, start=expected["start"])
             assert got == expected, f"cycle {cycle}: entry {got} != {expected}"
 
             # an entry written at the edge before an irregular strobe's tick is split one cycle later
@@ -832,7 +1036,7 @@ class SyncBench:
         for ptr, entry in self.pushed[len(self.pushed) - waiting :]:
             age = signed16(model.xing - entry["start"])
             bit = expired >> (ptr % QUEUE_DEPTH) & 1
-            assert bit == int(age > REACH), f"entry {ptr} age {age}"
+            assert bit == int(entry["window_lost"] or age > REACH), f"entry {ptr} age {age}"
             split = splits[ptr % QUEUE_DEPTH]
             assert split == model.split_of(entry), f"entry {ptr} split delay {split}"
             self.expired_checks += 1
@@ -967,6 +1171,66 @@ async def sync_accepts(dut):
     )
 
 
+@cocotb.test()
+async def sync_before_first_strobe(dut):
+    bench = SyncBench(dut, 29)
+    model = bench.model
+    links = bench.links
+    bench.strobes_from = 1 << 30
+    bench.gctrl["enable"] = 1
+    bench.gctrl_history = [dict(bench.gctrl)] * 3
+    for link in range(links):
+        state = bench.states[link]
+        state["active"] = int(link % 4 != 3)
+        state["joining"] = int(link % 2 == 0)
+        state["clean_since"] = 200
+    await reset(dut, bench.idle_inputs())
+
+    # accepts before any strobe fill the queue, swap banks at a named event and are dropped when full
+    bench.stalled = set(range(links))
+    bench.exact_level = True
+    bench.set_control(swap_evid=bench.evid + 3)
+    await bench.run(4)
+    bench.arm()
+    bench.accept_cycles = set(range(bench.cycle + 1, bench.cycle + 1 + 3 * 18, 3))
+    await bench.run(3 * 18 + 8)
+    assert model.counts["accept_lost"] == 2 and model.bank == 1
+    bench.exact_level = False
+    bench.stalled = set()
+    await bench.drain()
+
+    # more of them wait for link 0 through the first strobe, which meets an accept, and through an
+    # irregular strobe that must not split them
+    bench.stalled = {0}
+    first = bench.cycle + 20
+    bench.accept_cycles = {first - 12, first - 7, first - 1, first}
+    bench.strobes_from = first
+    await bench.run(20 + 8 * 5)
+    await bench.run(9, irregular="early")
+    await bench.run(80, accept_rate=0.05)
+    bench.stalled = set()
+    await bench.drain()
+
+    # ordinary traffic once strobes run
+    await bench.run(600, accept_rate=0.05)
+    bench.set_control(enable=0)
+    for _ in range(100):
+        await bench.run(20)
+        if not any(bench.outstanding):
+            break
+    await bench.run(20)
+
+    entries = [entry for _, entry in bench.pushed]
+    lost = [entry for entry in entries if entry["window_lost"]]
+    assert len(lost) == 16 + 3 and not any(entry["evid_jump"] or entry["strobe_error"] for entry in lost)
+    assert lost[16]["accepts_lost"] and any(entry["bank"] for entry in lost)
+    assert not entries[19]["window_lost"] and model.late_marks > 0
+    assert any(entry["evid_jump"] for entry in entries)
+    assert bench.counts == model.counts, f"{bench.counts} != {model.counts}"
+    assert bench.bank_count == [0, 0]
+    dut._log.info("entries %d, window-lost %d, counts %s", len(entries), len(lost), model.counts)
+
+
 def sources(*names):
     return [ROOT / "rtl" / name for name in ("sch_pkg.sv",) + names]
 
@@ -981,6 +1245,26 @@ def test_link_ingress():
     )
 
 
+def test_link_rejoin():
+    run(
+        "test_link_unit",
+        "sch_link_ingress",
+        file_list=None,
+        extra_sources=sources("sch_ram_1p.sv", "sch_link_ingress.sv"),
+        testcase="ingress_rejoin_at_strobe",
+    )
+
+
+def test_link_first_strobe():
+    run(
+        "test_link_unit",
+        "sch_link_ingress",
+        file_list=None,
+        extra_sources=sources("sch_ram_1p.sv", "sch_link_ingress.sv"),
+        testcase="ingress_first_strobe",
+    )
+
+
 def test_trigger_sync():
     run(
         "test_link_unit",
@@ -988,4 +1272,14 @@ def test_trigger_sync():
         file_list=None,
         extra_sources=sources("sch_accept_queue.sv", "sch_trigger_sync.sv"),
         testcase="sync_accepts",
+    )
+
+
+def test_trigger_sync_first_strobe():
+    run(
+        "test_link_unit",
+        "sch_trigger_sync",
+        file_list=None,
+        extra_sources=sources("sch_accept_queue.sv", "sch_trigger_sync.sv"),
+        testcase="sync_before_first_strobe",
     )
