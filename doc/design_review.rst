@@ -391,3 +391,90 @@ its failing case.
      - ``test_top_findings::test_older_window_after_join``, assertions in
        ``sch_trigger_sync`` (no joining link live before S_l) and
        ``sch_link_ingress`` (joining ends only by age)
+
+Review of the rule changes for early accepts and rejoins
+--------------------------------------------------------
+
+The rules for accepts before the first strobe and for the rejoin test were
+reviewed in the same way before they were merged, from their text and the
+specification alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 30
+     - Links are enabled and the block is enabled before the first strobe
+       after reset. An accept before that strobe was queued with a window
+       from crossing 0, flagged as an event ID jump and counted in
+       ``EVID_MISMATCH``, and every link, still joining, was left out, so
+       the DAQ saw no fragment for it.
+     - medium
+     - An accept before the first strobe is evaluated against no crossing.
+       It is queued and counted, window-lost from the start, live for every
+       active link without a joining check, and its event ID is not
+       compared.
+     - ``test_top_early_accepts`` (five cases),
+       ``test_link_unit::test_trigger_sync_first_strobe``, assertions in
+       ``sch_trigger_sync`` and ``sch_accept_queue``
+   * - 31
+     - Four links are enabled before the first strobe with good frames from
+       then on. The first strobe closed an interval that never had a frame,
+       wrote a missing row and scored it, so every link read ``ERRORS`` = 1
+       and a score of 16.
+     - low
+     - The first strobe after reset closes no interval. It writes no row
+       and counts nothing in the score, ``ERRORS``, the clean run or the
+       stuck count.
+     - ``test_link_unit::test_link_first_strobe``, ``test_top_early_accepts``
+   * - 32
+     - The rejoin count of a quarantined link is lowered below its clean run
+       between strobes. The link rejoined about two cycles after the write,
+       up to one crossing before the next strobe, and a force release or an
+       auto-rejoin write did the same.
+     - low
+     - A quarantined link is tested for rejoin only at strobes, with the
+       force, auto-rejoin and count fields in force before the strobe's
+       cycle.
+     - ``test_top_rejoin_count``, ``test_link_unit::test_link_rejoin``,
+       assertions in ``sch_link_ingress``
+   * - 33
+     - A delay-changing ``LINK_CTRL`` write meets a strobe in its third
+       access cycle that ends a clean run. The text both rejoined the link,
+       which refuses the write, and held the rejoin because the write was
+       taken.
+     - medium
+     - The refusal check sees strobes up to the second access cycle only.
+       When the write is taken, strobes in access cycles 3 to 5 neither count
+       nor rejoin, and when it is refused they count and rejoin as usual.
+     - ``test_top_delay``
+   * - 34
+     - A write that sets force-quarantine completes in the cycle of the
+       strobe that rejoins the link, and an accept follows in the next
+       cycle. The outcome was not stated.
+     - low
+     - The link rejoins and is forced back into quarantine at once, with a
+       score of zero and forced as its only cause, so no accept sees it
+       active. A row of the table of requests that meet says so.
+     - ``test_link_unit::test_link_rejoin``, assertion in
+       ``sch_link_ingress``
+   * - 35
+     - The cover point of a copy at an age of exactly 510 crossings was not
+       hit after the builder fixes. An entry expires once K - S exceeds 510
+       and the newest row in crossing K is K - 1 - D, so no copy is older
+       than 509 - D.
+     - low
+     - The specification states the oldest age a copy can have, and the
+       cover point takes an age of 509.
+     - ``test_top_oldest_row``, cover point
+       ``window_at_oldest_reachable_row``
+
+A limit written below the score of a quarantined link whose clean run
+already reaches the rejoin count was also worked through. The specification
+already states that a strobe whose row sets a cause does not rejoin the link,
+and the RTL and the model follow it, so nothing changed.
