@@ -290,9 +290,15 @@ its saturated bit is that of its 3 x 3 window, and it is isolated when
 with the unforced sums, the isolation fraction f in sixteenths and the offset
 o.
 
-A jet is a core position whose E3 is a local maximum of the E3 values and
-whose E5 is at least the jet seed (a seed of zero acts as one). Its energy is
-E5 and its saturated bit is that of its 5 x 5 window.
+A jet is a core position whose pair (E3, T) is a local maximum of these
+pairs and whose E5 is at least the jet seed (a seed of zero acts as one). The
+pairs are compared in lexicographic order, E3 first and then T, and every
+neighbour of a core position has an S3 value, environment positions included.
+Equal E3 values are therefore ordered by the centre tower, the larger tower
+first, and only then by position, so a single tower at (c, r) gives its jet at
+(c, r). Two jets are never neighbours, and a 2 x 2 block of the core holds at
+most one jet. A jet's energy is E5 and its saturated bit is that of its 5 x 5
+window.
 
 Sums cannot wrap: S3 needs 14 bits and S5 15 bits.
 
@@ -300,12 +306,12 @@ Sorting, multiplicities and total
 ---------------------------------
 
 Candidate a ranks above candidate b when its energy is greater, or when the
-energies are equal and a's position comes first. The record holds the K
-highest-ranking jets and the K highest-ranking clusters of the crossing in
-rank order, slot 0 first. Unused slots are zero, and because every candidate
-has an energy of at least one an all-zero slot is empty. The jet or cluster
-overflow bit is set when the crossing had more than K candidates of that
-kind.
+energies are equal and a's position comes first. Unlike the jet test, the rank
+does not use the centre tower. The record holds the K highest-ranking jets and
+the K highest-ranking clusters of the crossing in rank order, slot 0 first.
+Unused slots are zero, and because every candidate has an energy of at least
+one an all-zero slot is empty. The jet or cluster overflow bit is set when the
+crossing had more than K candidates of that kind.
 
 Each of the eight jet multiplicities counts the jets whose energy is at least
 its threshold. Each of the eight cluster multiplicities counts the clusters

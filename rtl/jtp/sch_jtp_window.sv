@@ -62,10 +62,13 @@ module sch_jtp_window
     s3_t s3;
   } block_cluster_t;
 
+  // neighbours 0 to 3 come before the centre in position order, 4 to 7 after it
+  localparam int NeighbourColumn[8] = '{-1, -1, -1, 0, 0, 1, 1, 1};
+  localparam int NeighbourRow[8] = '{-1, 0, 1, -1, 1, -1, 0, 1};
+
   // a neighbour that comes first in position order must be beaten, a later one only matched
-  function automatic logic beats(logic [JTP_S3_W-1:0] value, logic [JTP_S3_W-1:0] neighbour, int dc,
-                                 int dr);
-    if (dc < 0 || (dc == 0 && dr < 0)) begin
+  function automatic logic beats(tower_t value, tower_t neighbour, int n);
+    if (n < 4) begin
       return value > neighbour;
     end
     return value >= neighbour;
@@ -146,7 +149,7 @@ module sch_jtp_window
     core_sat_q <= {core_sat_in, core_sat_q[Cols-1:4]};
   end
 
-  // stage b: horizontal 3x3 sums, 5x5 column sums and the cluster test
+  // stage b: horizontal 3x3 sums, 5x5 column sums, tower order and the cluster test
   logic window_ok;
   tag_t tag_b;
   logic [JTP_TOWER_W-1:0] cluster_seed;
@@ -154,6 +157,7 @@ module sch_jtp_window
   logic [4:1][JTP_ROWS-2:1] sat3_b;
   v5_t [Cols-1:0][JTP_ROWS-3:2] v5_b;
   logic [3:2][JTP_ROWS-3:2] sat5_b;
+  logic [3:2][JTP_ROWS-3:2][7:0] tower_beats_b;
   logic [3:2][JTP_ROWS-3:2] cluster_b;
   logic [3:2][1:0][CoreHalfW-1:0] core_half_b;
 
@@ -189,18 +193,13 @@ module sch_jtp_window
     end
     for (int c = 2; c <= 3; c++) begin
       for (int r = JTP_MARGIN; r < JTP_ROWS - JTP_MARGIN; r++) begin
-        logic local_max;
         sat5_b[c][r] = |{sat5_q[c-2][r], sat5_q[c-1][r], sat5_q[c][r], sat5_q[c+1][r],
                          sat5_q[c+2][r]};
-        local_max = 1'b1;
-        for (int dc = -1; dc <= 1; dc++) begin
-          for (int dr = -1; dr <= 1; dr++) begin
-            if (dc != 0 || dr != 0) begin
-              local_max &= beats(JTP_S3_W'(tower_q[c][r]), JTP_S3_W'(tower_q[c+dc][r+dr]), dc, dr);
-            end
-          end
+        for (int n = 0; n < 8; n++) begin
+          tower_beats_b[c][r][n] =
+              beats(tower_q[c][r], tower_q[c+NeighbourColumn[n]][r+NeighbourRow[n]], n);
         end
-        cluster_b[c][r] = local_max && tower_q[c][r] >= cluster_seed;
+        cluster_b[c][r] = &tower_beats_b[c][r] && tower_q[c][r] >= cluster_seed;
       end
       core_half_b[c][0] = CoreHalfW'(core_part_q[c][0]) + CoreHalfW'(core_part_q[c][1]);
       core_half_b[c][1] = CoreHalfW'(core_part_q[c][2]) + CoreHalfW'(core_part_q[c][3]);
@@ -212,6 +211,9 @@ module sch_jtp_window
   logic [4:1][JTP_ROWS-2:1] sat3_bq;
   v5_t [Cols-1:0][JTP_ROWS-3:2] v5_bq;
   logic [3:2][JTP_ROWS-3:2] sat5_bq;
+  // the cluster test's tower order is also the tie-break of equal E3 values, so it is carried to
+  // stage c as one bit a neighbour instead of the towers themselves
+  logic [3:2][JTP_ROWS-3:2][7:0] tower_beats_bq;
   logic [3:2][JTP_ROWS-3:2] cluster_bq;
   logic [3:2][1:0][CoreHalfW-1:0] core_half_bq;
   logic core_sat_bq;
@@ -229,12 +231,13 @@ module sch_jtp_window
     sat3_bq <= sat3_b;
     v5_bq <= v5_b;
     sat5_bq <= sat5_b;
+    tower_beats_bq <= tower_beats_b;
     cluster_bq <= cluster_b;
     core_half_bq <= core_half_b;
     core_sat_bq <= core_sat_q[2] || core_sat_q[3];
   end
 
-  // stage c: jet test on E3, cluster of each block, partial 5x5 sums
+  // stage c: jet test on E3 then T, cluster of each block, partial 5x5 sums
   s3_t [4:1][JTP_ROWS-2:1] e3_c;
   logic [3:2][JTP_ROWS-3:2] jet_max_c;
   s5_t [3:2][JTP_ROWS-3:2] left_c;
@@ -252,12 +255,11 @@ module sch_jtp_window
       for (int r = JTP_MARGIN; r < JTP_ROWS - JTP_MARGIN; r++) begin
         logic local_max;
         local_max = 1'b1;
-        for (int dc = -1; dc <= 1; dc++) begin
-          for (int dr = -1; dr <= 1; dr++) begin
-            if (dc != 0 || dr != 0) begin
-              local_max &= beats(e3_c[c][r], e3_c[c+dc][r+dr], dc, dr);
-            end
-          end
+        for (int n = 0; n < 8; n++) begin
+          s3_t neighbour;
+          neighbour = e3_c[c+NeighbourColumn[n]][r+NeighbourRow[n]];
+          local_max &= e3_c[c][r] > neighbour ||
+              (e3_c[c][r] == neighbour && tower_beats_bq[c][r][n]);
         end
         jet_max_c[c][r] = local_max;
         left_c[c][r] = JTP_S5_W'(v5_bq[c-2][r]) + JTP_S5_W'(v5_bq[c-1][r]) + JTP_S5_W'(v5_bq[c][r]);

@@ -149,6 +149,7 @@ def before(pos_a, pos_b):
 
 
 def local_maximum(values, c, r):
+    """Values may be tuples, which compare in lexicographic order."""
     v = values[(c, r)]
     for dc in (-1, 0, 1):
         for dr in (-1, 0, 1):
@@ -201,11 +202,13 @@ def reference_record(crossing, links, top_k, settings):
                 sat = sat or saturated[(c + dc, r + dr)]
         return total, sat
 
-    s3, sat3, e3 = {}, {}, {}
+    # jets are ordered by E3, then by the centre tower, then by position
+    s3, sat3, e3, jet_order = {}, {}, {}, {}
     for c in range(1, links - 1):
         for r in range(1, ROWS - 1):
             s3[(c, r)], sat3[(c, r)] = window(c, r, 1)
             e3[(c, r)] = E3_FULL if sat3[(c, r)] else s3[(c, r)]
+            jet_order[(c, r)] = (e3[(c, r)], towers[(c, r)])
             assert s3[(c, r)] < (1 << 14)
 
     core = [(c, r) for c in range(2, links - 2) for r in range(2, ROWS - 2)]
@@ -220,7 +223,7 @@ def reference_record(crossing, links, top_k, settings):
         if local_maximum(towers, c, r) and towers[(c, r)] >= cluster_seed:
             isolated = 16 * (s5 - s3[(c, r)]) <= bank["iso_fraction"] * s3[(c, r)] + 16 * bank["iso_offset"]
             clusters.append(dict(energy=e3[(c, r)], column=c, row=r, isolated=isolated, saturated=sat3[(c, r)]))
-        if local_maximum(e3, c, r) and e5 >= jet_seed:
+        if local_maximum(jet_order, c, r) and e5 >= jet_seed:
             jets.append(dict(energy=e5, column=c, row=r, saturated=sat5))
 
     rank = lambda item: (-item["energy"], item["column"], item["row"])
@@ -780,6 +783,52 @@ async def proc_equal_neighbours(dut):
     await bench.run_crossings(crossings)
     await bench.read_back()
     summary(bench)
+
+
+def jet_slots(record):
+    field = record >> 128
+    slots = []
+    for slot in range(8):
+        value = (field >> (24 * slot)) & 0xFFFFFF
+        if value:
+            slots.append(dict(energy=value & 0x7FFF, row=(value >> 15) & 0xF, column=(value >> 19) & 0xF))
+    return slots
+
+
+@cocotb.test()
+async def proc_narrow_deposits(dut):
+    # one tower alone gives its jet at its own position, also on the first and last core rows and
+    # columns, and of two towers side by side the larger one holds the jet
+    bench = await start_bench(dut, 10, "plain")
+    links = bench.links
+    crossings = []
+    expected = []
+    for _ in range(12):
+        grid = empty_grid(links)
+        c, r = bench.rng.choice([2, 3, links - 4, links - 3]), bench.rng.randint(2, ROWS - 3)
+        value = bench.rng.choice([1, bench.rng.randint(2, 1022), TOWER_FULL])
+        grid[c][r] = value
+        crossings.append(bench.new_crossing(grid, used=[1] * links, status=[0] * links))
+        expected.append((c, r))
+    for _ in range(12):
+        grid = empty_grid(links)
+        dc, dr = bench.rng.choice([(1, 0), (0, 1)])
+        c, r = bench.rng.randint(2, links - 3 - dc), bench.rng.randint(2, ROWS - 3 - dr)
+        high = bench.rng.randint(2, 1023)
+        low = bench.rng.randint(1, high - 1)
+        if bench.rng.random() < 0.5:
+            grid[c][r], grid[c + dc][r + dr] = high, low
+            expected.append((c, r))
+        else:
+            grid[c][r], grid[c + dc][r + dr] = low, high
+            expected.append((c + dc, r + dr))
+        crossings.append(bench.new_crossing(grid, used=[1] * links, status=[0] * links))
+    await bench.run_crossings(crossings)
+    await bench.read_back()
+    summary(bench)
+    for crossing, (c, r) in zip(crossings, expected):
+        jets = jet_slots(crossing["record"])
+        assert [(jet["column"], jet["row"]) for jet in jets] == [(c, r)], f"jet of a deposit at {(c, r)}"
 
 
 @cocotb.test()
