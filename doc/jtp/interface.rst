@@ -233,9 +233,15 @@ used.
 * When the link rejoins, S is the first crossing of the clean run that allowed
   the rejoin.
 
-Either sets the joining bit. At every strobe, after the rejoin of that strobe,
-the joining bit clears when K − A − S is zero or more, with K the crossing that
-the strobe opens.
+Either sets the joining bit. The link also keeps a join distance G, the number
+of crossings from S to the open crossing K, counted up to 16. Because the
+count stops at 16, neither a long clean run nor the wrap of K affects the
+joining bit. An enable sets G = d − 1 (−1 when d = 0), and a strobe in the
+cycle in which the enabling write completes adds nothing to it. A rejoin sets
+G to R + d, or to 16 when that is larger, where R is the clean run that allowed
+the rejoin. Every later strobe that opens a crossing adds one to G, up to 16.
+At every strobe, after the rejoin of that strobe, the joining bit clears when G
+is at least A.
 
 Tower preparation
 -----------------

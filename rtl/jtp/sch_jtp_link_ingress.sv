@@ -45,6 +45,8 @@ module sch_jtp_link_ingress
   localparam int unsigned CountW = JTP_COUNT_W;
   localparam logic [CountW-1:0] CountMax = '1;
   localparam logic [JTP_PAIR_W-1:0] LinkPair = JTP_PAIR_W'(LINK / 2);
+  localparam int unsigned JoinW = 6;
+  localparam logic signed [JoinW-1:0] JoinMax = JoinW'(16);
 
   function automatic logic [CountW-1:0] saturating_increment(logic [CountW-1:0] value);
     return (value == CountMax) ? value : value + 1'b1;
@@ -100,6 +102,7 @@ module sch_jtp_link_ingress
   logic [CountW-1:0] missing_run;
   logic [JTP_XING_W-1:0] run_start;
   logic [JTP_XING_W-1:0] first_crossing;
+  logic signed [JoinW-1:0] join_distance;
 
   // health update
   logic enable_rise;
@@ -123,12 +126,12 @@ module sch_jtp_link_ingress
   logic set_score;
   logic rejoin;
   logic entering;
-  logic [JTP_XING_W-1:0] align_back;
-  logic [JTP_XING_W-1:0] join_gap;
-  logic [JTP_XING_W-1:0] join_gap_run;
-  logic [JTP_XING_W-1:0] join_gap_fresh;
-  logic join_done;
-  logic rejoin_done;
+  logic signed [JoinW-1:0] align;
+  logic signed [JoinW-1:0] enable_distance;
+  logic signed [JoinW-1:0] rejoin_distance;
+  logic signed [JoinW-1:0] strobe_distance;
+  logic signed [JoinW-1:0] run_capped;
+  logic signed [JoinW-1:0] run_distance;
 
   link_events_t events_q;
 
@@ -299,16 +302,16 @@ module sch_jtp_link_ingress
                   ctrl_i.auto_rejoin && clean_reaches;
   assign entering = !quarantined && (set_forced || set_stuck || set_score);
 
-  // joining, K - A - S for the crossing that the strobe opens
+  // join distance K - S, stopped at 16
+  assign align = JoinW'(align_i);
+  assign enable_distance = JoinW'(delay) - JoinW'(1);
+  assign strobe_distance = (join_distance < JoinMax) ? join_distance + JoinW'(1) : JoinMax;
 
-  // the gaps for the current S and for the run's start are formed side by side, and a run that
-  // starts with this row gives 1 + d - A with no adder on the crossing
-  assign align_back = JTP_XING_W'(1) - JTP_XING_W'(align_i);
-  assign join_gap = crossing_i - first_crossing + align_back;
-  assign join_gap_run = crossing_i - run_start + align_back;
-  assign join_gap_fresh = align_back + JTP_XING_W'(delay);
-  assign join_done = !join_gap[JTP_XING_W-1];
-  assign rejoin_done = run_fresh ? !join_gap_fresh[JTP_XING_W-1] : !join_gap_run[JTP_XING_W-1];
+  // a rejoin always counts a clean row, so its run R is clean_run + 1. R + d is formed from
+  // clean_run capped first, which keeps it clear of the incrementer and of any wrap
+  assign run_capped = (clean_run >= CountW'(JoinMax)) ? JoinMax : JoinW'(clean_run);
+  assign run_distance = run_capped + JoinW'(delay) + JoinW'(1);
+  assign rejoin_distance = (run_distance > JoinMax) ? JoinMax : run_distance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -323,6 +326,7 @@ module sch_jtp_link_ingress
       missing_run <= '0;
       run_start <= '0;
       first_crossing <= '0;
+      join_distance <= '0;
     end else begin
       enabled <= ctrl_i.enable;
       if (!ctrl_i.enable) begin
@@ -358,12 +362,17 @@ module sch_jtp_link_ingress
         // an enable counts a strobe in its own cycle, which never ends joining at once as A > d
         if (enable_rise) begin
           joining <= 1'b1;
+          join_distance <= enable_distance;
           first_crossing <= crossing_i + JTP_XING_W'(strobe_i) + 1'b1 - JTP_XING_W'(delay);
         end else if (rejoin) begin
-          joining <= !rejoin_done;
+          joining <= rejoin_distance < align;
+          join_distance <= rejoin_distance;
           first_crossing <= run_start_next;
-        end else if (strobe_i && join_done) begin
-          joining <= 1'b0;
+        end else if (strobe_i) begin
+          join_distance <= strobe_distance;
+          if (strobe_distance >= align) begin
+            joining <= 1'b0;
+          end
         end
       end
     end
@@ -430,6 +439,17 @@ module sch_jtp_link_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) proc_hit |-> !close);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    proc_read && close |-> row_crossing[JTP_RING_AW-1:0] != proc_slot);
+
+  // join distance within -1 to 16, equal to K - S until it stops, and no joining past it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   join_distance >= -1 && join_distance <= JoinMax);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   enabled && join_distance < JoinMax |->
+                   crossing_i - first_crossing == JTP_XING_W'(join_distance));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   strobe_i && ctrl_i.enable |=> !joining || join_distance < $past(
+      align
+  ));
 
   // the delay moves only with its write pulse
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(delay) |-> $past(delay_write_i));
