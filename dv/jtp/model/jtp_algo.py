@@ -244,6 +244,10 @@ def find_candidates(prepared, settings, links):
             s3[(c, r)] = (total, saturated)
             e3[(c, r)] = E3_FULL if saturated else total
 
+    # equal E3 values are ordered by the centre tower, and only then by position
+    def jet_key(x, y):
+        return e3[(x, y)], prepared.towers[x][y]
+
     cluster_seed = max(settings.cluster_seed, 1)
     jet_seed = max(settings.jet_seed, 1)
     jets = []
@@ -259,7 +263,7 @@ def find_candidates(prepared, settings, links):
             isolated = 16 * (sum5 - sum3) <= settings.iso_fraction * sum3 + 16 * settings.iso_offset
             clusters.append(Cluster(energy3, r, c, isolated, saturated3))
 
-        if energy5 >= jet_seed and is_local_maximum(lambda x, y: e3[(x, y)], c, r):
+        if energy5 >= jet_seed and is_local_maximum(jet_key, c, r):
             jets.append(Jet(energy5, r, c, saturated5))
     return jets, clusters
 

@@ -5,6 +5,9 @@ from jtp.model import jtp_algo
 from jtp.model.jtp_algo import BankSettings, Row
 
 XING_MOD = 1 << 16
+
+# the join distance G counts no further, which is past every alignment latency
+JOIN_DISTANCE_MAX = 16
 WORD_MASK = (1 << 128) - 1
 COUNTER_MASK = 0xFFFFFFFF
 
@@ -260,6 +263,8 @@ class LinkState:
     clean_run: int = 0
     missing_run: int = 0
     first: int = 0
+    join_distance: int = 0
+    join_cycle: int | None = None
 
     frames_in_interval: int = 0
     first_frame: tuple | None = None
@@ -644,6 +649,8 @@ class JtpModel:
         if enable and not was:
             crossing = self.crossing + (1 if accepted_strobe else 0)
             link.first = wrap(crossing + 1 - delay)
+            link.join_distance = delay - 1
+            link.join_cycle = cycle
             link.joining = True
             link.quarantined = False
             link.score = 0
@@ -712,6 +719,11 @@ class JtpModel:
                         self.rt_expected.pop(self.current.start + config.rt_latency + offset, None)
         self.current = None
 
+        # a join distance set in this cycle already counts this strobe
+        for link in self.links:
+            if link.join_cycle != cycle:
+                link.join_distance = min(link.join_distance + 1, JOIN_DISTANCE_MAX)
+
         # close the interval of the crossing open so far
         if self.strobes > 0:
             self.close_interval(cycle, suppressed)
@@ -724,7 +736,7 @@ class JtpModel:
         self.last_strobe_bcid = strobe_bcid
 
         for link in self.links:
-            if link.joining and signed(self.crossing - self.align - link.first) >= 0:
+            if link.joining and link.join_distance >= self.align:
                 link.joining = False
 
         if self.first_processed is not None and signed(self.crossing - self.first_processed) >= EXPIRE_AGE:
@@ -789,6 +801,8 @@ class JtpModel:
             link.score = 0
             link.cause_forced = link.cause_stuck = link.cause_score = False
             link.first = wrap(row_crossing - link.clean_run + 1)
+            link.join_distance = min(link.clean_run + link.delay, JOIN_DISTANCE_MAX)
+            link.join_cycle = cycle
             link.joining = True
 
     def on_frame(self, index: int, data: int, error: int):

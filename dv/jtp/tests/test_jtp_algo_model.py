@@ -65,7 +65,8 @@ def second_model(rows, used, settings, links, top_k):
     core = np.zeros((links, ROWS), dtype=bool)
     core[2:links - 2, 2:ROWS - 2] = True
     cluster_at = core & strict_maxima(towers, links) & (towers >= max(settings.cluster_seed, 1))
-    jet_at = core & strict_maxima(e3, links) & (e5 >= max(settings.jet_seed, 1))
+    # equal E3 values are ordered by the centre tower, which is below 1024
+    jet_at = core & strict_maxima(e3 * 1024 + towers, links) & (e5 >= max(settings.jet_seed, 1))
     isolated = 16 * (s5 - s3) <= settings.iso_fraction * s3 + 16 * settings.iso_offset
 
     jets = sorted(((int(e5[c, r]), c, r, bool(sat5[c, r])) for c, r in zip(*np.nonzero(jet_at))),
@@ -255,19 +256,27 @@ def test_single_tower():
     grid[5][5] = 100
     record = run(grid)
     assert record.clusters == (jtp_algo.Cluster(100, 5, 5, True, False),)
-    # every 3x3 window around the tower holds 100, and (4, 4) is first of them in position order
-    assert record.jets == (jtp_algo.Jet(100, 4, 4, False),)
+    # every 3x3 window around the tower holds 100, and the tower itself is the largest centre
+    assert record.jets == (jtp_algo.Jet(100, 5, 5, False),)
     assert record.total == 100
     assert not record.jet_overflow and not record.cluster_overflow
     assert record.jet_mult == (1,) * 8 and record.cluster_mult == (1,) * 8
 
 
-def test_tower_on_core_corner_gives_no_jet():
+def test_tower_on_core_corner_gives_jet_at_tower():
     grid = grids.empty(16)
     grid[2][2] = 100
     record = run(grid)
     assert record.clusters == (jtp_algo.Cluster(100, 2, 2, True, False),)
-    assert record.jets == ()
+    assert record.jets == (jtp_algo.Jet(100, 2, 2, False),)
+
+
+def test_environment_tower_gives_no_jet():
+    # the windows around (1, 5) reach the core at column 2, but the largest centre is outside
+    grid = grids.empty(16)
+    grid[1][5] = 100
+    record = run(grid)
+    assert record.jets == () and record.clusters == ()
 
 
 @pytest.mark.parametrize("direction", list(grids.DIRECTIONS))
@@ -291,7 +300,7 @@ def test_saturated_tower_forces_windows_and_total():
     grid[5][5] = 1023
     record = run(grid)
     assert record.clusters == (jtp_algo.Cluster(16383, 5, 5, True, True),)
-    assert record.jets == (jtp_algo.Jet(32767, 4, 4, True),)
+    assert record.jets == (jtp_algo.Jet(32767, 5, 5, True),)
     assert record.total == 131071
 
 
@@ -412,8 +421,8 @@ def test_word_layout():
     assert summary & 0xFFF == 0xABC
     assert (summary >> 12) & 0x3 == 0b11
     assert (summary >> 16) & 0x1FFFF == 100
-    # jet slot 0: energy 100, row 4, column 4
-    assert record.words[1] & 0xFFFFFF == 100 | (4 << 15) | (4 << 19)
+    # jet slot 0: energy 100, row 5, column 5
+    assert record.words[1] & 0xFFFFFF == 100 | (5 << 15) | (5 << 19)
     # cluster slot 0 at field bit 192, word 2 bit 64: energy 100, row 5, column 5, isolated
     assert (record.words[2] >> 64) & 0xFFFFFF == 100 | (5 << 14) | (5 << 18) | (1 << 22)
     invalid = jtp_algo.invalid_record(0x123, 1)

@@ -158,6 +158,58 @@ def test_error_score_quarantine_and_rejoin():
     assert not state.joining and state.used
 
 
+def strobes_after(script, count):
+    target = script.model.strobes + count
+    while script.model.strobes < target:
+        script.run(1)
+
+
+def test_enable_beside_a_strobe_sets_join_distance():
+    # d = 2 and A = 4: the enable of a strobe's cycle leaves G at 1, and three more strobes join
+    script = Script()
+    link = 6
+    script.run(8 * 6 - 1 - script.cycle)
+    script.write(LINK_BASE + 0x40 * link + LINK_CTRL, 0x205)
+    state = script.model.links[link]
+    assert script.cycle % 8 == 0
+    assert state.joining and state.join_distance == 1
+    assert state.first == (script.index + 1 - 2) % 65536
+    strobes_after(script, 2)
+    assert state.joining and state.join_distance == 3
+    strobes_after(script, 1)
+    assert not state.joining and not script.model.errors
+
+
+def test_enable_with_no_delay_joins_after_a_plus_one_strobes():
+    script = Script()
+    link = 2
+    script.run(8 * 6 + 2 - script.cycle)
+    script.write(LINK_BASE + 0x40 * link + LINK_CTRL, 0x5)
+    state = script.model.links[link]
+    assert state.joining and state.join_distance == -1
+    strobes_after(script, 4)
+    assert state.joining
+    strobes_after(script, 1)
+    assert not state.joining
+
+
+def test_rejoin_after_a_long_forced_quarantine():
+    # a clean run past 32,768 crossings, where K - A - S is negative as a signed 16-bit value
+    script = Script(links=8)
+    link = 3
+    address = LINK_BASE + 0x40 * link + LINK_CTRL
+    script.write(address, 0x7)
+    state = script.model.links[link]
+    assert state.quarantined and state.cause_forced
+    script.run(4 * 33000, strobe_every=4)
+    assert state.quarantined and state.clean_run > 32768 and state.join_distance == 16
+    script.write(address, 0x5)
+    strobes_after(script, 1)
+    assert not state.quarantined and not state.joining and state.used
+    assert signed(script.model.crossing - script.model.align - state.first) < 0
+    assert not script.model.errors, script.model.errors
+
+
 def test_refusals():
     script = enabled_script()
     model = script.model
