@@ -17,6 +17,7 @@ EXPIRE_AGE = 504
 QUEUE_DEPTH = 16
 PERIOD = 8
 COUNT_MAX = 0xFFFF
+JOIN_DISTANCE_MAX = 16
 ROWS = 12
 TOWER_MAX = 1023
 TOWERS_W = 120
@@ -208,6 +209,7 @@ class LinkHealth:
         self.enabled = False
         self.first_crossing = 0
         self.run_start = 0
+        self.join_distance = 0
         self.clear()
 
     def clear(self):
@@ -281,16 +283,19 @@ class LinkHealth:
                     self.causes.add(cause)
             self.quarantined = bool(self.causes)
 
-        # joining, against K - A for the crossing that the strobe opens
-        opened = (crossing + 1 - align) % XING_MOD
+        # joining, by the join distance G = K - S for the crossing K that the strobe opens
         if rise:
             self.joining = True
             self.first_crossing = (crossing + int(strobe) + 1 - ctrl["delay"]) % XING_MOD
+            self.join_distance = ctrl["delay"] - 1
         elif rejoin:
             self.first_crossing = self.run_start
-            self.joining = signed16(opened - self.first_crossing) < 0
-        elif strobe and signed16(opened - self.first_crossing) >= 0:
-            self.joining = False
+            self.join_distance = min(self.clean_run + ctrl["delay"], JOIN_DISTANCE_MAX)
+            self.joining = self.join_distance < align
+        elif strobe:
+            self.join_distance = min(self.join_distance + 1, JOIN_DISTANCE_MAX)
+            if self.join_distance >= align:
+                self.joining = False
         return errored, entering, rejoin
 
 
@@ -749,6 +754,48 @@ async def ingress_rows_and_health(dut):
     await bench.wait_for(lambda: not health.joining, 20)
     await bench.intervals(30, NOISY)
     assert bench.stats["rows"] > 10 and bench.stats["states"] > 200
+
+
+@cocotb.test()
+async def ingress_long_quarantine(dut):
+    """A rejoin after a forced quarantine held for more than 32,768 crossings."""
+    seed = int(cocotb.plusargs.get("bench_seed", "1"))
+    rng = random.Random(seed)
+    align = rng.randrange(2, 16)
+    delay = rng.randrange(align)
+    bench = IngressBench(dut, seed, align=align, orbit=3564)
+    await reset(dut, bench.idle_inputs())
+    health = bench.health
+
+    await bench.intervals(4, ("good",))
+    await bench.interval(change={"enable": 1, "delay": delay}, change_at=2, delay_write=True)
+    await bench.wait_for(lambda: not health.joining, 20)
+
+    # strobes two or three cycles apart run the crossing counter past half its range quickly
+    await bench.interval(change={"force_quarantine": 1}, change_at=rng.randrange(PERIOD))
+    await bench.intervals(XING_MOD // 2 + 100, ("good",), gaps=(2, 3))
+
+    # released after the strobe of its interval, so the next strobe rejoins
+    await bench.interval(change={"force_quarantine": 0}, change_at=rng.randrange(2, PERIOD))
+    state = unpack(LINK_STATE, read(dut.state_o))
+    assert state["quarantined"] and state["cause_forced"]
+    assert state["clean_run"] > XING_MOD // 2
+
+    # G = R + d is far past A, so the joining bit clears at the rejoin strobe and the crossing
+    # that it starts uses the link; K - A - S is negative as a signed 16-bit value here
+    await bench.interval()
+    state = unpack(LINK_STATE, read(dut.state_o))
+    assert state["enabled"] and not state["quarantined"] and not state["joining"], state
+    assert signed16(bench.crossing - align - state["first_crossing"]) < 0
+    assert health.join_distance == JOIN_DISTANCE_MAX and bench.stats["rejoins"] == 1
+
+    # the link keeps working, through an error flood and a second rejoin
+    await bench.wait_for(lambda: health.quarantined, 40, kinds=BAD)
+    await bench.wait_for(lambda: not health.quarantined, 40)
+    await bench.wait_for(lambda: not health.joining, 20)
+    await bench.intervals(10, NOISY)
+    dut._log.info("link %d, A %d, d %d, stats %s", bench.link, align, delay, bench.stats)
+    assert bench.stats["rejoins"] >= 2
 
 
 # timing unit and accept queue
@@ -1360,6 +1407,19 @@ def test_jtp_link_ingress(link, monkeypatch):
         extra_sources=[ROOT / "rtl" / "sch_ram_1p.sv"] + sources("sch_jtp_link_ingress.sv"),
         testcase="ingress_rows_and_health",
         plusargs=[f"+bench_seed={link + 1}"],
+    )
+
+
+def test_jtp_link_ingress_long_quarantine(monkeypatch):
+    monkeypatch.setenv("PYTHONPATH", str(TESTS))
+    run(
+        "test_jtp_front_unit",
+        "sch_jtp_link_ingress",
+        parameters={"LINK": 5},
+        file_list=None,
+        extra_sources=[ROOT / "rtl" / "sch_ram_1p.sv"] + sources("sch_jtp_link_ingress.sv"),
+        testcase="ingress_long_quarantine",
+        plusargs=["+bench_seed=9"],
     )
 
 
