@@ -858,6 +858,7 @@ class TimingBench:
         self.strobe_cycles = set()
         self.swap_cycles = set()
         self.closes = {}
+        self.closes_seen = []
 
         # processing and accepts
         self.first = None
@@ -1132,6 +1133,7 @@ class TimingBench:
             assert close["valid"] == 0, f"cycle {cycle}: unexpected close {close}"
         else:
             assert close == expected, f"cycle {cycle}: close {close} != {expected}"
+            self.closes_seen.append(close)
             self.stats["closes"] += 1
             self.stats["invalid"] += int(not expected["record_valid"])
 
@@ -1380,6 +1382,44 @@ async def timing_long_run(dut):
 
 
 @cocotb.test()
+async def timing_long_disable(dut):
+    """Processing resumes after the block was disabled for more than 32,767 crossings."""
+    rng = random.Random(int(cocotb.plusargs.get("bench_seed", "1")) + 300)
+    bench = TimingBench(dut, rng.randrange(1 << 16))
+    bench.ctrl["align"] = rng.randrange(1, 16)
+    bench.ctrl["enable"] = 1
+    await reset(dut, bench.idle_inputs())
+    await bench.crossings(40, accept_rate=0.3, distances=(0, 20), pop_rate=0.5)
+    last_before = bench.closes_seen[-1]["crossing"]
+
+    # strobes every other cycle while disabled, and ALIGN written during the disable
+    bench.ctrl["enable"] = 0
+    await bench.idle(3)
+    for _ in range(XING_MOD // 2 + 100):
+        await bench.step(strobe=bench.next_strobe())
+        await bench.step()
+    align = rng.randrange(1, 16)
+    bench.ctrl["align"] = align
+    await bench.idle(3)
+    bench.ctrl["enable"] = 1
+    opened = bench.crossing
+    closes = len(bench.closes_seen)
+
+    # every strobe after the enable starts crossing K - A, the first one included
+    count = 30
+    await bench.crossings(count, accept_rate=0.5, distances=(0, 20), pop_rate=0.5)
+    await bench.idle(bench.pairs + 20, pop_rate=1.0)
+    started = [close["crossing"] for close in bench.closes_seen[closes:]]
+    expected = [(opened + index - align) % XING_MOD for index in range(1, count + 1)]
+    assert started == expected, f"started {started[:4]}, expected {expected[:4]}"
+    assert signed16(expected[0] - last_before) < 0
+    assert bench.stats["skipped"] == 0
+    await bench.crossings(10, accept_rate=1.0, distances=(0, 30), pop_rate=1.0)
+    await bench.idle(bench.pairs + 20, pop_rate=1.0)
+    bench.final()
+
+
+@cocotb.test()
 async def timing_enabled_late(dut):
     await timing_run(dut, int(cocotb.plusargs.get("bench_seed", "1")), enable_first=False)
 
@@ -1436,4 +1476,18 @@ def test_jtp_timing(links, monkeypatch):
         testcase=["timing_enabled_late", "timing_enabled_at_reset"]
         + (["timing_long_run"] if links == 16 else []),
         plusargs=[f"+bench_seed={links}"],
+    )
+
+
+def test_jtp_timing_long_disable(monkeypatch):
+    monkeypatch.setenv("PYTHONPATH", str(TESTS))
+    run(
+        "test_jtp_front_unit",
+        "sch_jtp_timing_tb",
+        parameters={"LINKS": 16},
+        file_list=None,
+        extra_sources=sources("sch_jtp_accept_queue.sv", "sch_jtp_timing.sv")
+        + [ROOT / "dv" / "jtp" / "tb" / "sch_jtp_timing_tb.sv"],
+        testcase="timing_long_disable",
+        plusargs=["+bench_seed=16"],
     )
