@@ -17,6 +17,7 @@ EXPIRE_AGE = 504
 QUEUE_DEPTH = 16
 PERIOD = 8
 COUNT_MAX = 0xFFFF
+JOIN_DISTANCE_MAX = 16
 ROWS = 12
 TOWER_MAX = 1023
 TOWERS_W = 120
@@ -208,6 +209,7 @@ class LinkHealth:
         self.enabled = False
         self.first_crossing = 0
         self.run_start = 0
+        self.join_distance = 0
         self.clear()
 
     def clear(self):
@@ -281,16 +283,19 @@ class LinkHealth:
                     self.causes.add(cause)
             self.quarantined = bool(self.causes)
 
-        # joining, against K - A for the crossing that the strobe opens
-        opened = (crossing + 1 - align) % XING_MOD
+        # joining, by the join distance G = K - S for the crossing K that the strobe opens
         if rise:
             self.joining = True
             self.first_crossing = (crossing + int(strobe) + 1 - ctrl["delay"]) % XING_MOD
+            self.join_distance = ctrl["delay"] - 1
         elif rejoin:
             self.first_crossing = self.run_start
-            self.joining = signed16(opened - self.first_crossing) < 0
-        elif strobe and signed16(opened - self.first_crossing) >= 0:
-            self.joining = False
+            self.join_distance = min(self.clean_run + ctrl["delay"], JOIN_DISTANCE_MAX)
+            self.joining = self.join_distance < align
+        elif strobe:
+            self.join_distance = min(self.join_distance + 1, JOIN_DISTANCE_MAX)
+            if self.join_distance >= align:
+                self.joining = False
         return errored, entering, rejoin
 
 
@@ -751,6 +756,48 @@ async def ingress_rows_and_health(dut):
     assert bench.stats["rows"] > 10 and bench.stats["states"] > 200
 
 
+@cocotb.test()
+async def ingress_long_quarantine(dut):
+    """A rejoin after a forced quarantine held for more than 32,768 crossings."""
+    seed = int(cocotb.plusargs.get("bench_seed", "1"))
+    rng = random.Random(seed)
+    align = rng.randrange(2, 16)
+    delay = rng.randrange(align)
+    bench = IngressBench(dut, seed, align=align, orbit=3564)
+    await reset(dut, bench.idle_inputs())
+    health = bench.health
+
+    await bench.intervals(4, ("good",))
+    await bench.interval(change={"enable": 1, "delay": delay}, change_at=2, delay_write=True)
+    await bench.wait_for(lambda: not health.joining, 20)
+
+    # strobes two or three cycles apart run the crossing counter past half its range quickly
+    await bench.interval(change={"force_quarantine": 1}, change_at=rng.randrange(PERIOD))
+    await bench.intervals(XING_MOD // 2 + 100, ("good",), gaps=(2, 3))
+
+    # released after the strobe of its interval, so the next strobe rejoins
+    await bench.interval(change={"force_quarantine": 0}, change_at=rng.randrange(2, PERIOD))
+    state = unpack(LINK_STATE, read(dut.state_o))
+    assert state["quarantined"] and state["cause_forced"]
+    assert state["clean_run"] > XING_MOD // 2
+
+    # G = R + d is far past A, so the joining bit clears at the rejoin strobe and the crossing
+    # that it starts uses the link; K - A - S is negative as a signed 16-bit value here
+    await bench.interval()
+    state = unpack(LINK_STATE, read(dut.state_o))
+    assert state["enabled"] and not state["quarantined"] and not state["joining"], state
+    assert signed16(bench.crossing - align - state["first_crossing"]) < 0
+    assert health.join_distance == JOIN_DISTANCE_MAX and bench.stats["rejoins"] == 1
+
+    # the link keeps working, through an error flood and a second rejoin
+    await bench.wait_for(lambda: health.quarantined, 40, kinds=BAD)
+    await bench.wait_for(lambda: not health.quarantined, 40)
+    await bench.wait_for(lambda: not health.joining, 20)
+    await bench.intervals(10, NOISY)
+    dut._log.info("link %d, A %d, d %d, stats %s", bench.link, align, delay, bench.stats)
+    assert bench.stats["rejoins"] >= 2
+
+
 # timing unit and accept queue
 
 
@@ -811,6 +858,7 @@ class TimingBench:
         self.strobe_cycles = set()
         self.swap_cycles = set()
         self.closes = {}
+        self.closes_seen = []
 
         # processing and accepts
         self.first = None
@@ -1085,6 +1133,7 @@ class TimingBench:
             assert close["valid"] == 0, f"cycle {cycle}: unexpected close {close}"
         else:
             assert close == expected, f"cycle {cycle}: close {close} != {expected}"
+            self.closes_seen.append(close)
             self.stats["closes"] += 1
             self.stats["invalid"] += int(not expected["record_valid"])
 
@@ -1333,6 +1382,44 @@ async def timing_long_run(dut):
 
 
 @cocotb.test()
+async def timing_long_disable(dut):
+    """Processing resumes after the block was disabled for more than 32,767 crossings."""
+    rng = random.Random(int(cocotb.plusargs.get("bench_seed", "1")) + 300)
+    bench = TimingBench(dut, rng.randrange(1 << 16))
+    bench.ctrl["align"] = rng.randrange(1, 16)
+    bench.ctrl["enable"] = 1
+    await reset(dut, bench.idle_inputs())
+    await bench.crossings(40, accept_rate=0.3, distances=(0, 20), pop_rate=0.5)
+    last_before = bench.closes_seen[-1]["crossing"]
+
+    # strobes every other cycle while disabled, and ALIGN written during the disable
+    bench.ctrl["enable"] = 0
+    await bench.idle(3)
+    for _ in range(XING_MOD // 2 + 100):
+        await bench.step(strobe=bench.next_strobe())
+        await bench.step()
+    align = rng.randrange(1, 16)
+    bench.ctrl["align"] = align
+    await bench.idle(3)
+    bench.ctrl["enable"] = 1
+    opened = bench.crossing
+    closes = len(bench.closes_seen)
+
+    # every strobe after the enable starts crossing K - A, the first one included
+    count = 30
+    await bench.crossings(count, accept_rate=0.5, distances=(0, 20), pop_rate=0.5)
+    await bench.idle(bench.pairs + 20, pop_rate=1.0)
+    started = [close["crossing"] for close in bench.closes_seen[closes:]]
+    expected = [(opened + index - align) % XING_MOD for index in range(1, count + 1)]
+    assert started == expected, f"started {started[:4]}, expected {expected[:4]}"
+    assert signed16(expected[0] - last_before) < 0
+    assert bench.stats["skipped"] == 0
+    await bench.crossings(10, accept_rate=1.0, distances=(0, 30), pop_rate=1.0)
+    await bench.idle(bench.pairs + 20, pop_rate=1.0)
+    bench.final()
+
+
+@cocotb.test()
 async def timing_enabled_late(dut):
     await timing_run(dut, int(cocotb.plusargs.get("bench_seed", "1")), enable_first=False)
 
@@ -1363,6 +1450,19 @@ def test_jtp_link_ingress(link, monkeypatch):
     )
 
 
+def test_jtp_link_ingress_long_quarantine(monkeypatch):
+    monkeypatch.setenv("PYTHONPATH", str(TESTS))
+    run(
+        "test_jtp_front_unit",
+        "sch_jtp_link_ingress",
+        parameters={"LINK": 5},
+        file_list=None,
+        extra_sources=[ROOT / "rtl" / "sch_ram_1p.sv"] + sources("sch_jtp_link_ingress.sv"),
+        testcase="ingress_long_quarantine",
+        plusargs=["+bench_seed=9"],
+    )
+
+
 @pytest.mark.parametrize("links", [16, 8])
 def test_jtp_timing(links, monkeypatch):
     monkeypatch.setenv("PYTHONPATH", str(TESTS))
@@ -1376,4 +1476,18 @@ def test_jtp_timing(links, monkeypatch):
         testcase=["timing_enabled_late", "timing_enabled_at_reset"]
         + (["timing_long_run"] if links == 16 else []),
         plusargs=[f"+bench_seed={links}"],
+    )
+
+
+def test_jtp_timing_long_disable(monkeypatch):
+    monkeypatch.setenv("PYTHONPATH", str(TESTS))
+    run(
+        "test_jtp_front_unit",
+        "sch_jtp_timing_tb",
+        parameters={"LINKS": 16},
+        file_list=None,
+        extra_sources=sources("sch_jtp_accept_queue.sv", "sch_jtp_timing.sv")
+        + [ROOT / "dv" / "jtp" / "tb" / "sch_jtp_timing_tb.sv"],
+        testcase="timing_long_disable",
+        plusargs=["+bench_seed=16"],
     )
