@@ -244,9 +244,10 @@ def find_candidates(prepared, settings, links):
             s3[(c, r)] = (total, saturated)
             e3[(c, r)] = E3_FULL if saturated else total
 
-    # equal E3 values are ordered by the centre tower, and only then by position
+    # equal E3 values are ordered by the unclamped S3, which tells saturated windows apart, then by
+    # the centre tower and only then by position
     def jet_key(x, y):
-        return e3[(x, y)], prepared.towers[x][y]
+        return e3[(x, y)], s3[(x, y)][0], prepared.towers[x][y]
 
     cluster_seed = max(settings.cluster_seed, 1)
     jet_seed = max(settings.jet_seed, 1)

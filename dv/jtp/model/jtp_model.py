@@ -735,9 +735,10 @@ class JtpModel:
         self.last_strobe = cycle
         self.last_strobe_bcid = strobe_bcid
 
+        # a later raise of ALIGN sets the joining bit again until G reaches the new A
         for link in self.links:
-            if link.joining and link.join_distance >= self.align:
-                link.joining = False
+            if link.enable:
+                link.joining = link.join_distance < self.align
 
         if self.first_processed is not None and signed(self.crossing - self.first_processed) >= EXPIRE_AGE:
             self.past_first = True

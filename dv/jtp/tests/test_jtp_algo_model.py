@@ -65,8 +65,9 @@ def second_model(rows, used, settings, links, top_k):
     core = np.zeros((links, ROWS), dtype=bool)
     core[2:links - 2, 2:ROWS - 2] = True
     cluster_at = core & strict_maxima(towers, links) & (towers >= max(settings.cluster_seed, 1))
-    # equal E3 values are ordered by the centre tower, which is below 1024
-    jet_at = core & strict_maxima(e3 * 1024 + towers, links) & (e5 >= max(settings.jet_seed, 1))
+    # jet key (E3, S3, T) packed into one integer, S3 below 2^14 and T below 2^10
+    jet_key = (e3 * (1 << 14) + s3) * (1 << 10) + towers
+    jet_at = core & strict_maxima(jet_key, links) & (e5 >= max(settings.jet_seed, 1))
     isolated = 16 * (s5 - s3) <= settings.iso_fraction * s3 + 16 * settings.iso_offset
 
     jets = sorted(((int(e5[c, r]), c, r, bool(sat5[c, r])) for c, r in zip(*np.nonzero(jet_at))),
@@ -230,6 +231,8 @@ def test_directed_grids_agree(links, top_k):
         grids.environment_next_to_core(links),
         grids.equal_ring(links, middle),
         grids.plateau(links, (3, 3), (3, 4)),
+        grids.plateau(links, (middle[0] - 1, 4), (3, 3), grids.TOWER_FULL),
+        grids.plateau(links, (3, 4), (2, 3), grids.TOWER_FULL),
         grids.isolation_ring(links, middle, 160, 160),
         grids.stuck_column(grids.jet_5x5(links, middle), 3),
     ] + [grids.equal_neighbours(links, middle, direction) for direction in grids.DIRECTIONS]
@@ -302,6 +305,31 @@ def test_saturated_tower_forces_windows_and_total():
     assert record.clusters == (jtp_algo.Cluster(16383, 5, 5, True, True),)
     assert record.jets == (jtp_algo.Jet(32767, 5, 5, True),)
     assert record.total == 131071
+
+
+def test_saturated_3x3_plateau_gives_jet_at_centre():
+    # E3 is 16383 from (4, 3) to (8, 7) and T is 1023 on the block, but S3 peaks at 9 x 1023
+    grid = grids.plateau(16, (5, 4), (3, 3), grids.TOWER_FULL)
+    record = run(grid)
+    assert record.all_jets == (jtp_algo.Jet(32767, 5, 6, True),)
+
+
+def test_saturated_2x3_plateau_gives_jet_at_first_of_two_centres():
+    # (6, 5) and (7, 5) both hold S3 = 6 x 1023 and T = 1023, so position order decides
+    grid = grids.plateau(16, (6, 4), (2, 3), grids.TOWER_FULL)
+    assert run(grid).all_jets == (jtp_algo.Jet(32767, 5, 6, True),)
+
+    # turned by a quarter, (6, 5) and (6, 6) tie the same way
+    grid = grids.plateau(16, (5, 5), (3, 2), grids.TOWER_FULL)
+    assert run(grid).all_jets == (jtp_algo.Jet(32767, 5, 6, True),)
+
+
+def test_saturated_window_keys_on_the_sum_before_the_tower():
+    # the windows at (6, 5) and (7, 5) are both saturated, and (7, 5) holds the larger sum
+    # (2023 against 1523) although (6, 5) holds the larger centre tower
+    grid = grids.place(grids.empty(16), {(6, 5): 1023, (7, 5): 500, (8, 5): 500})
+    record = run(grid)
+    assert record.all_jets == (jtp_algo.Jet(32767, 5, 7, True),)
 
 
 def test_masked_and_unused_full_scale_towers_vanish():

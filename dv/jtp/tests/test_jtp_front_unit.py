@@ -294,8 +294,7 @@ class LinkHealth:
             self.joining = self.join_distance < align
         elif strobe:
             self.join_distance = min(self.join_distance + 1, JOIN_DISTANCE_MAX)
-            if self.join_distance >= align:
-                self.joining = False
+            self.joining = self.join_distance < align
         return errored, entering, rejoin
 
 

@@ -210,6 +210,137 @@ def test_rejoin_after_a_long_forced_quarantine():
     assert not script.model.errors, script.model.errors
 
 
+def run_into(script, crossing, phase=4):
+    # stop in the interval of the given crossing, so the next write completes in cycle phase of it
+    while not (script.model.crossing == crossing and script.cycle % 8 == phase - 1):
+        script.run(1)
+
+
+def processed(script, crossing):
+    model = script.model
+    return [record for record in model.records + model.in_flight if record.crossing == crossing]
+
+
+def test_raised_align_sets_joining_again():
+    # A = 1 and d = 0, enabled at K = 100 so S = 101. Joining clears at the strobe that opens
+    # 102 (G = 1). ALIGN 15 then sets it again from the strobe that opens 103 (G = 2), which
+    # processes crossing 88, and link 0 is first used at 116, for crossing 101.
+    script = Script()
+    script.write(REG_ALIGN, 1)
+    state = script.model.links[0]
+    run_into(script, 100)
+    script.write(LINK_BASE + LINK_CTRL, 0x5)
+    assert state.first == 101 and state.join_distance == -1 and state.joining
+    strobes_after(script, 1)
+    assert state.joining and state.join_distance == 0
+    strobes_after(script, 1)
+    assert script.model.crossing == 102 and not state.joining
+
+    script.write(REG_ALIGN, 15)
+    script.write(REG_CTRL, CTRL_ENABLE)
+    assert not state.joining
+    strobes_after(script, 1)
+    assert script.model.crossing == 103 and state.joining and state.join_distance == 2
+    while script.model.crossing != 116:
+        assert state.joining
+        strobes_after(script, 1)
+    assert not state.joining and state.join_distance == 15
+
+    for crossing in range(88, 102):
+        [record] = processed(script, crossing)
+        assert record.valid
+        assert bool(record.used & 1) == (crossing == 101), crossing
+        assert (record.record.words[0] >> 112 & 1) == (crossing != 101), crossing
+    assert not script.model.errors, script.model.errors
+
+
+def test_align_raise_while_joining_and_after():
+    # A = 4 and d = 0, enabled at K = 50 (S = 51). ALIGN 8 written at G = 1 holds joining to
+    # K = 59 instead of 55, and ALIGN 15 written once G has stopped at 16 leaves it clear
+    script = Script()
+    state = script.model.links[3]
+    run_into(script, 50)
+    script.write(LINK_BASE + 0x40 * 3 + LINK_CTRL, 0x5)
+    strobes_after(script, 2)
+    assert script.model.crossing == 52 and state.joining and state.join_distance == 1
+    script.write(REG_ALIGN, 8)
+    for crossing in range(53, 59):
+        strobes_after(script, 1)
+        assert state.joining, crossing
+    strobes_after(script, 1)
+    assert script.model.crossing == 59 and not state.joining
+
+    while state.join_distance < 16:
+        strobes_after(script, 1)
+    assert script.model.crossing == 67
+    script.write(REG_ALIGN, 15)
+    strobes_after(script, 3)
+    assert not state.joining
+
+    # lowered while joining, the bit clears at the next strobe
+    script.write(LINK_BASE + 0x40 * 3 + LINK_CTRL, 0x4)
+    script.write(LINK_BASE + 0x40 * 3 + LINK_CTRL, 0x5)
+    strobes_after(script, 4)
+    assert state.joining and state.join_distance == 3
+    script.write(REG_ALIGN, 3)
+    assert state.joining
+    strobes_after(script, 1)
+    assert not state.joining
+    assert not script.model.errors, script.model.errors
+
+
+def test_link_ctrl_rewrite_does_not_restart_joining():
+    # A = 4 and d = 2, enabled at K = 30 (S = 29, G = 1). Rewrites with the enable already set,
+    # one of them clearing auto-rejoin, keep S and G, so joining still clears at K = 33.
+    script = Script()
+    address = LINK_BASE + 0x40 * 9 + LINK_CTRL
+    state = script.model.links[9]
+    run_into(script, 30)
+    script.write(address, 0x205)
+    assert state.first == 29 and state.join_distance == 1
+    strobes_after(script, 1)
+    script.write(address, 0x205)
+    script.write(address, 0x201)
+    assert state.first == 29 and state.join_distance == 2 and state.joining
+    strobes_after(script, 1)
+    assert state.joining
+    strobes_after(script, 1)
+    assert script.model.crossing == 33 and not state.joining
+
+    script.write(address, 0x205)
+    strobes_after(script, 1)
+    assert state.first == 29 and not state.joining and state.used
+    assert not script.model.errors, script.model.errors
+
+
+def test_enable_with_a_new_delay():
+    # a disabled link at d = 0 enabled with d = 3 at K = 40: S = 38 and G = 2 from the new
+    # delay, so joining clears at K = 42
+    script = Script()
+    address = LINK_BASE + 0x40 * 4 + LINK_CTRL
+    state = script.model.links[4]
+    run_into(script, 40)
+    script.write(address, 0x305)
+    assert state.delay == 3 and state.first == 38 and state.join_distance == 2
+    strobes_after(script, 1)
+    assert state.joining
+    strobes_after(script, 1)
+    assert script.model.crossing == 42 and not state.joining
+    assert not script.model.errors, script.model.errors
+
+
+def test_clean_run_stops_at_65535():
+    script = Script(links=8)
+    script.offset = 1
+    link = 1
+    script.write(LINK_BASE + 0x40 * link + LINK_CTRL, 0x7)
+    state = script.model.links[link]
+    script.run(2 * 65600, strobe_every=2)
+    assert state.quarantined and state.clean_run == 65535
+    assert state.clean_word() & 0xFFFF == 0xFFFF
+    assert not script.model.errors, script.model.errors
+
+
 def test_refusals():
     script = enabled_script()
     model = script.model

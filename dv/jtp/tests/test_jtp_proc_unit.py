@@ -202,13 +202,13 @@ def reference_record(crossing, links, top_k, settings):
                 sat = sat or saturated[(c + dc, r + dr)]
         return total, sat
 
-    # jets are ordered by E3, then by the centre tower, then by position
+    # jets are ordered by E3, the unclamped S3, the centre tower and then by position
     s3, sat3, e3, jet_order = {}, {}, {}, {}
     for c in range(1, links - 1):
         for r in range(1, ROWS - 1):
             s3[(c, r)], sat3[(c, r)] = window(c, r, 1)
             e3[(c, r)] = E3_FULL if sat3[(c, r)] else s3[(c, r)]
-            jet_order[(c, r)] = (e3[(c, r)], towers[(c, r)])
+            jet_order[(c, r)] = (e3[(c, r)], s3[(c, r)], towers[(c, r)])
             assert s3[(c, r)] < (1 << 14)
 
     core = [(c, r) for c in range(2, links - 2) for r in range(2, ROWS - 2)]
@@ -320,6 +320,17 @@ def grid_saturated(rng, links):
     grid = grid_jets(rng, links)
     for _ in range(rng.randint(1, 3)):
         grid[rng.randrange(links)][rng.randrange(ROWS)] = TOWER_FULL
+    return grid
+
+
+def grid_saturated_plateau(rng, links):
+    # every window that touches the block is saturated, so only S3 finds its centre
+    width, height = rng.choice([(3, 3), (2, 3), (3, 2), (2, 2), (1, 3)])
+    c0, r0 = rng.randint(1, links - 1 - width), rng.randint(1, ROWS - 1 - height)
+    grid = empty_grid(links)
+    for c in range(c0, c0 + width):
+        for r in range(r0, r0 + height):
+            grid[c][r] = TOWER_FULL
     return grid
 
 
@@ -851,6 +862,11 @@ async def proc_flat_fields(dut):
 @cocotb.test()
 async def proc_saturated_towers(dut):
     await directed(dut, 5, grid_saturated)
+
+
+@cocotb.test()
+async def proc_saturated_plateaus(dut):
+    await directed(dut, 11, grid_saturated_plateau, mode="plain", used=[1] * int(dut.LINKS.value), status=None)
 
 
 @cocotb.test()
