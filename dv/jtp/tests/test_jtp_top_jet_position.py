@@ -109,6 +109,27 @@ def saturated(links):
                      [(c + 1, r + 1)]),
         PositionCase("two saturated", towers(links, {(c, r): full, (c + 1, r): full}), [(c, r)]),
         PositionCase("saturated next to the core", towers(links, {(1, 5): full, (2, 5): 300}), []),
+    ] + saturated_plateaus(links)
+
+
+def saturated_plateaus(links):
+    # every window that touches a saturated block has E3 = 16383 and every block tower is 1023, so
+    # the unclamped S3 alone finds the jet: the centre of a 3x3 block, and of two equal centres the
+    # first in position order
+    c, r = min(6, links - 4), 5
+    full = grids.TOWER_FULL
+
+    def block(columns, rows):
+        return towers(links, {(x, y): full for x in columns for y in rows})
+
+    return [
+        PositionCase("saturated 3x3 plateau", block(range(c - 1, c + 2), range(r - 1, r + 2)), [(c, r)]),
+        PositionCase("saturated 2x3 plateau", block(range(c, c + 2), range(r - 1, r + 2)), [(c, r)]),
+        PositionCase("saturated 3x2 plateau", block(range(c - 1, c + 2), range(r, r + 2)), [(c, r)]),
+        PositionCase("saturated 3x3 plateau at the core corner", block(range(1, 4), range(1, 4)), [(2, 2)]),
+        # the window at (c + 1, r) holds 2023 against 1523 at (c, r), whose centre is larger
+        PositionCase("saturated window with the larger sum",
+                     towers(links, {(c, r): full, (c + 1, r): 500, (c + 2, r): 500}), [(c + 1, r)]),
     ]
 
 
