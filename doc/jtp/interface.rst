@@ -209,39 +209,47 @@ the error limit. The link is quarantined when any of these holds:
 * software sets the force-quarantine bit, which quarantines the link at once.
 
 Each cause is shown in the link status until the link rejoins. The clean run
-counts consecutive clean crossings of the link. It restarts at zero on an
-errored crossing and on a write that changes the arrival delay. A quarantined
-link rejoins at a strobe when force-quarantine is clear, auto-rejoin is set,
-and the clean run reaches the rejoin count (a count of zero acts as one). At
-the rejoin the score and the causes clear. The rejoin is judged after the
-score and the causes of the same strobe. A link quarantined by its score at a
-strobe whose clean run already reaches the rejoin count, as after the error
-limit is written below the score, therefore rejoins at that strobe, and the
-quarantine counter still counts the entry. Clearing a link's enable clears its
-quarantine, causes, score, clean run and joining bit. The quarantine counter
-counts every entry into quarantine.
+counts consecutive clean crossings of the link and stops at 65535. It restarts
+at zero on an errored crossing and on a write that changes the arrival delay.
+A quarantined link rejoins at a strobe when force-quarantine is clear,
+auto-rejoin is set, and the clean run reaches the rejoin count (a count of
+zero acts as one). At the rejoin the score and the causes clear. The rejoin is
+judged after the score and the causes of the same strobe. A link quarantined
+by its score at a strobe whose clean run already reaches the rejoin count, as
+after the error limit is written below the score, therefore rejoins at that
+strobe, and the quarantine counter still counts the entry. Clearing a link's
+enable clears its quarantine, causes, score, clean run and joining bit. The
+quarantine counter counts every entry into quarantine.
 
 Joining
 ~~~~~~~
 
 A link's towers are used only from its first usable crossing S on, so that a
 row written before an enable, or under an earlier arrival delay, is never
-used.
+used. An enable is a write that changes the enable bit of ``LINK_CTRL`` from 0
+to 1. A write that leaves the enable bit set is not an enable and does not
+restart joining.
 
-* When a write enables the link, S = K + 1 − d, where K is the crossing open
-  in the cycle in which the write completes, counting a strobe in that cycle.
-* When the link rejoins, S is the first crossing of the clean run that allowed
-  the rejoin.
+* At an enable, S = K + 1 − d, where d is the arrival delay after the enabling
+  write and K is the crossing open in the cycle in which the write completes,
+  counting a strobe in that cycle.
+* At a rejoin, S is the first crossing of the clean run that allowed the
+  rejoin.
 
-Either sets the joining bit. The link also keeps a join distance G, the number
-of crossings from S to the open crossing K, counted up to 16. Because the
-count stops at 16, neither a long clean run nor the wrap of K affects the
-joining bit. An enable sets G = d − 1 (−1 when d = 0), and a strobe in the
-cycle in which the enabling write completes adds nothing to it. A rejoin sets
-G to R + d, or to 16 when that is larger, where R is the clean run that allowed
-the rejoin. Every later strobe that opens a crossing adds one to G, up to 16.
-At every strobe, after the rejoin of that strobe, the joining bit clears when G
-is at least A.
+The link keeps a join distance G, the number of crossings from S to the open
+crossing K, counted up to 16. Because the count stops at 16, neither a long
+clean run nor the wrap of K affects it. An enable sets G = d − 1 (−1 when
+d = 0), and a strobe in the cycle in which the enabling write completes adds
+nothing to it. A rejoin sets G to R + d, or to 16 when that is larger, where R
+is the clean run that allowed the rejoin. Every later strobe that opens a
+crossing adds one to G, up to 16.
+
+The joining bit is set at an enable. At every other strobe that opens a
+crossing it becomes G < A, with G taken after the rejoin of that strobe, if
+any, and with the A in force at that strobe. A raise of ``ALIGN`` while the
+global enable is clear can therefore set the bit again, and the bit stays
+clear once G reaches 16 because A is at most 15. S is kept for status only and
+does not take part in the joining bit.
 
 Tower preparation
 -----------------
@@ -296,15 +304,16 @@ its saturated bit is that of its 3 x 3 window, and it is isolated when
 with the unforced sums, the isolation fraction f in sixteenths and the offset
 o.
 
-A jet is a core position whose pair (E3, T) is a local maximum of these
-pairs and whose E5 is at least the jet seed (a seed of zero acts as one). The
-pairs are compared in lexicographic order, E3 first and then T, and every
-neighbour of a core position has an S3 value, environment positions included.
-Equal E3 values are therefore ordered by the centre tower, the larger tower
-first, and only then by position, so a single tower at (c, r) gives its jet at
-(c, r). Two jets are never neighbours, and a 2 x 2 block of the core holds at
-most one jet. A jet's energy is E5 and its saturated bit is that of its 5 x 5
-window.
+A jet is a core position whose key (E3, S3, T) is a local maximum of these
+keys and whose E5 is at least the jet seed (a seed of zero acts as one). Keys
+are compared in lexicographic order, E3 first, then the unclamped S3, then T,
+and equal keys are ordered by position. Every neighbour of a core position has
+a key, environment positions included. When a window is not saturated S3 = E3
+and adds nothing, while among saturated windows it places the jet of a
+saturated plateau where the unclamped sum is largest. A single tower at (c, r)
+gives its jet at (c, r). Because the order is strict, two jets are never
+neighbours, and a 2 x 2 block of the core holds at most one jet. A jet's
+energy is E5 and its saturated bit is that of its 5 x 5 window.
 
 Sums cannot wrap: S3 needs 14 bits and S5 15 bits.
 
@@ -313,11 +322,11 @@ Sorting, multiplicities and total
 
 Candidate a ranks above candidate b when its energy is greater, or when the
 energies are equal and a's position comes first. Unlike the jet test, the rank
-does not use the centre tower. The record holds the K highest-ranking jets and
-the K highest-ranking clusters of the crossing in rank order, slot 0 first.
-Unused slots are zero, and because every candidate has an energy of at least
-one an all-zero slot is empty. The jet or cluster overflow bit is set when the
-crossing had more than K candidates of that kind.
+uses neither S3 nor the centre tower. The record holds the K highest-ranking
+jets and the K highest-ranking clusters of the crossing in rank order, slot 0
+first. Unused slots are zero, and because every candidate has an energy of at
+least one an all-zero slot is empty. The jet or cluster overflow bit is set
+when the crossing had more than K candidates of that kind.
 
 Each of the eight jet multiplicities counts the jets whose energy is at least
 its threshold. Each of the eight cluster multiplicities counts the clusters
@@ -630,12 +639,12 @@ Offset   Name            Access  Reset         Fields
 
 A write of ``LINK_CTRL`` is refused when the written value has the enable set
 and an arrival delay of A or more. A write that changes the arrival delay is
-refused when the link is active after every strobe up to cycle c − 2 and
-every write completed before cycle c, where c is the completing cycle. When
-such a write is taken, the clean run is zero after cycle c, a strobe in cycle
-c − 1 neither counts in the clean run nor rejoins the link, and the row closed
-by the first strobe in cycle c or later, written under the new delay, is the
-first that counts.
+refused when the link is active after every strobe up to cycle c − 2 and every
+write completed before cycle c, where c is the completing cycle. When such a
+write is taken, the clean run restarts at zero, and a strobe in cycle c − 1
+neither counts in the clean run nor rejoins the link. The first row that
+counts is the one closed by the first strobe in cycle c or later, which is
+written under the new delay. A strobe in cycle c therefore counts its row.
 
 Errors
 ------

@@ -359,7 +359,9 @@ module sch_jtp_link_ingress
           cause_score  <= cause_score || set_score;
         end
 
-        // an enable counts a strobe in its own cycle, which never ends joining at once as A > d
+        // joining is recomputed at every strobe, not only cleared, because ALIGN can be raised
+        // while the global enable is clear. an enable counts a strobe in its own cycle, and its
+        // G = d - 1 is always below A
         if (enable_rise) begin
           joining <= 1'b1;
           join_distance <= enable_distance;
@@ -369,10 +371,8 @@ module sch_jtp_link_ingress
           join_distance <= rejoin_distance;
           first_crossing <= run_start_next;
         end else if (strobe_i) begin
+          joining <= strobe_distance < align;
           join_distance <= strobe_distance;
-          if (strobe_distance >= align) begin
-            joining <= 1'b0;
-          end
         end
       end
     end
@@ -447,9 +447,20 @@ module sch_jtp_link_ingress
                    enabled && join_distance < JoinMax |->
                    crossing_i - first_crossing == JTP_XING_W'(join_distance));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   strobe_i && ctrl_i.enable |=> !joining || join_distance < $past(
+                   strobe_i && ctrl_i.enable |=> joining == (join_distance < $past(
       align
+  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) join_distance == JoinMax |-> !joining);
+
+  // only an enable or a rejoin moves G back, so a rewrite that keeps the enable set leaves it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   enabled && !rejoin |=> join_distance >= $past(
+      join_distance
   ));
+
+  // the clean run stops at its largest value instead of wrapping
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   clean_run == CountMax && counted && !row_errored |=> clean_run == CountMax);
 
   // the delay moves only with its write pulse
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(delay) |-> $past(delay_write_i));

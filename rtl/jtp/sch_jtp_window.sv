@@ -237,8 +237,11 @@ module sch_jtp_window
     core_sat_bq <= core_sat_q[2] || core_sat_q[3];
   end
 
-  // stage c: jet test on E3 then T, cluster of each block, partial 5x5 sums
+  // stage c: jet test on (E3, S3, T), cluster of each block, partial 5x5 sums
   s3_t [4:1][JTP_ROWS-2:1] e3_c;
+  // (E3, S3) is compared as (saturated bit, S3), which orders the same because an unsaturated
+  // S3 never reaches the full-scale E3, and it drops the clamp from the compare path
+  logic [4:1][JTP_ROWS-2:1][JTP_S3_W:0] jet_key_c;
   logic [3:2][JTP_ROWS-3:2] jet_max_c;
   s5_t [3:2][JTP_ROWS-3:2] left_c;
   s5_t [3:2][JTP_ROWS-3:2] right_c;
@@ -249,6 +252,7 @@ module sch_jtp_window
     for (int c = 1; c <= 4; c++) begin
       for (int r = 1; r <= JTP_ROWS - 2; r++) begin
         e3_c[c][r] = sat3_bq[c][r] ? E3Full : s3_bq[c][r];
+        jet_key_c[c][r] = {sat3_bq[c][r], s3_bq[c][r]};
       end
     end
     for (int c = 2; c <= 3; c++) begin
@@ -256,10 +260,10 @@ module sch_jtp_window
         logic local_max;
         local_max = 1'b1;
         for (int n = 0; n < 8; n++) begin
-          s3_t neighbour;
-          neighbour = e3_c[c+NeighbourColumn[n]][r+NeighbourRow[n]];
-          local_max &= e3_c[c][r] > neighbour ||
-              (e3_c[c][r] == neighbour && tower_beats_bq[c][r][n]);
+          logic [JTP_S3_W:0] neighbour;
+          neighbour = jet_key_c[c+NeighbourColumn[n]][r+NeighbourRow[n]];
+          local_max &= jet_key_c[c][r] > neighbour ||
+              (jet_key_c[c][r] == neighbour && tower_beats_bq[c][r][n]);
         end
         jet_max_c[c][r] = local_max;
         left_c[c][r] = JTP_S5_W'(v5_bq[c-2][r]) + JTP_S5_W'(v5_bq[c-1][r]) + JTP_S5_W'(v5_bq[c][r]);
@@ -458,6 +462,10 @@ module sch_jtp_window
   end
 
   // assertions
+  initial begin
+    assert (9 * int'(JTP_TOWER_FULL) < int'(E3Full));
+  end
+
   for (genvar b = 0; b < JTP_BLOCKS; b++) begin : g_block_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) tag_bq.valid |-> $onehot0(
         {
@@ -475,6 +483,28 @@ module sch_jtp_window
           jet_max_cq[3][JTP_MARGIN+2*b+1]
         }
     ));
+  end
+
+  // a jet's E3 is never below a neighbour's, and no two jets of the pair touch
+  for (genvar c = 2; c <= 3; c++) begin : g_jet_column_checks
+    for (genvar r = JTP_MARGIN; r < JTP_ROWS - JTP_MARGIN; r++) begin : g_jet_row_checks
+      for (genvar n = 0; n < 8; n++) begin : g_neighbour_checks
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         tag_bq.valid && jet_max_c[c][r] |->
+                         e3_c[c][r] >= e3_c[c+NeighbourColumn[n]][r+NeighbourRow[n]]);
+      end
+      if (r + 1 < JTP_ROWS - JTP_MARGIN) begin : g_below_checks
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         tag_cq.valid |-> !(jet_max_cq[c][r] && jet_max_cq[c][r+1]));
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         tag_cq.valid |-> !(jet_max_cq[c][r] && jet_max_cq[5-c][r+1]));
+      end
+    end
+  end
+
+  for (genvar r = JTP_MARGIN; r < JTP_ROWS - JTP_MARGIN; r++) begin : g_jet_beside_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     tag_cq.valid |-> !(jet_max_cq[2][r] && jet_max_cq[3][r]));
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
