@@ -341,6 +341,34 @@ def test_clean_run_stops_at_65535():
     assert not script.model.errors, script.model.errors
 
 
+def test_delay_write_in_a_strobe_cycle_counts_that_row():
+    # A quarantined link at d = 0 takes d = 1 in the cycle of the strobe that closes crossing K.
+    # That strobe writes the row of K - 1 under the new delay, from the frame sent for K - 1, so
+    # it is clean and the clean run restarts at one rather than zero.
+    script = Script()
+    link = 2
+    address = LINK_BASE + 0x40 * link + LINK_CTRL
+    script.write(address, 0x7)
+    state = script.model.links[link]
+    strobes_after(script, 12)
+    assert state.quarantined and state.clean_run > 5
+
+    # frames from crossing K on are sent one crossing late
+    while script.cycle % 8 != 7:
+        script.run(1)
+    script.delays[link] = 1
+    script.run(1)
+    closing = script.model.crossing
+    script.run(7)
+    script.write(address, 0x107)
+    assert script.cycle % 8 == 0 and script.model.crossing == closing + 1
+    assert state.delay == 1 and state.clean_run == 1 and not state.missing_run
+    strobes_after(script, 1)
+    assert state.clean_run == 2
+    assert script.model.link_counters[link]["errors"].exact() == 0
+    assert not script.model.errors, script.model.errors
+
+
 def test_refusals():
     script = enabled_script()
     model = script.model
