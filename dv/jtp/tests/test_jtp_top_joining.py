@@ -126,17 +126,21 @@ async def align_raised_after_join(dut):
 
 @cocotb.test()
 async def align_raised_while_joining(dut):
-    # ALIGN goes from 4 to 10 while link 3 is joining (G = 2), while link 12 has joined at G = 7
-    # and while every other link has G = 16, so links 3 and 12 join again and the rest stay used
+    # ALIGN goes from 4 to 10 while link 3 is joining (G = 2), while link L - 4 has joined at
+    # G = 7 and while every other link has G = 16, so links 3 and L - 4 join again and the rest
+    # stay used. Link L - 2 was enabled and disabled again just before, and its joining bit stays
+    # clear.
     config = config_from_dut(dut)
     links = config.links
-    late, joined = 3, links - 4
-    enabled = [link not in (late, joined) for link in range(links)]
+    late, joined, dropped = 3, links - 4, links - 2
+    enabled = [link not in (late, joined, dropped) for link in range(links)]
     bench = JtpBench(dut, Scenario(seed=73, links_enabled=enabled, ready_probability=0.9))
     await bench.bring_up(enable=False, load_banks=False)
     model = bench.model
     await bench.run_until_crossing(bench.timing.crossing + 20)
 
+    await enable_link(bench, dropped, 0)
+    await bench.write(bench.link_address(dropped, LINK_CTRL), 0x4)
     first_joined = await enable_link(bench, joined, 0)
     await until_crossing(bench, wrap(first_joined + 5))
     await expect_joining(bench, joined, False, "at G = 5 under A = 4")
@@ -152,6 +156,7 @@ async def align_raised_while_joining(dut):
     await until_crossing(bench, wrap(raised + 1))
     await expect_joining(bench, joined, True, "after ALIGN 10")
     await expect_joining(bench, late, True, "after ALIGN 10")
+    await expect_joining(bench, dropped, False, "disabled, after ALIGN 10")
     request_accepts(bench, [wrap(first_joined - 1), first_joined, first_late])
     await until_crossing(bench, wrap(first_late + 11))
     await expect_joining(bench, joined, False, "at G >= 10 under A = 10")
@@ -159,7 +164,7 @@ async def align_raised_while_joining(dut):
     await bench.run_until_crossing(bench.timing.crossing + TAIL)
     await bench.drain()
 
-    check_inactive(bench, {late: first_late, joined: first_joined})
+    check_inactive(bench, {late: first_late, joined: first_joined}, disabled={dropped})
     await bench.check_counters()
     bench.finish(minimum_fragments=3, minimum_records=15)
 
