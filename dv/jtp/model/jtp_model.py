@@ -263,6 +263,7 @@ class LinkState:
     clean_run: int = 0
     missing_run: int = 0
     first: int = 0
+    run_start: int = 0
     join_distance: int = 0
     join_cycle: int | None = None
 
@@ -780,6 +781,8 @@ class JtpModel:
             link.clean_run = 0
         else:
             link.score = min(max(link.score - 1, 0), link.limit)
+            if link.clean_run == 0:
+                link.run_start = wrap(self.crossing - link.delay)
             link.clean_run = min(link.clean_run + 1, 0xFFFF)
         link.missing_run = link.missing_run + 1 if row.missing else 0
         entering = False
@@ -797,11 +800,11 @@ class JtpModel:
             self.suppressed += rejoin
             link.clean_run = 0
         if rejoin and not suppressed:
-            row_crossing = wrap(self.crossing - link.delay)
             link.quarantined = False
             link.score = 0
             link.cause_forced = link.cause_stuck = link.cause_score = False
-            link.first = wrap(row_crossing - link.clean_run + 1)
+            # the clean run stops at 65535, so S comes from the crossing that started it
+            link.first = link.run_start
             link.join_distance = min(link.clean_run + link.delay, JOIN_DISTANCE_MAX)
             link.join_cycle = cycle
             link.joining = True

@@ -338,6 +338,12 @@ def test_clean_run_stops_at_65535():
     script.run(2 * 65600, strobe_every=2)
     assert state.quarantined and state.clean_run == 65535
     assert state.clean_word() & 0xFFFF == 0xFFFF
+
+    # the run began with the first row after reset, crossing 1, which stays S at the rejoin
+    script.write(LINK_BASE + 0x40 * link + LINK_CTRL, 0x5)
+    script.run(2, strobe_every=2)
+    assert not state.quarantined and state.first == 1 and state.join_distance == 16
+    assert state.clean_word() >> 16 == 1
     assert not script.model.errors, script.model.errors
 
 
