@@ -47,11 +47,9 @@ def check_inactive(bench: JtpBench, firsts: dict, disabled: set = frozenset(), s
     # A was constant over these records, so link l is used for crossing n exactly when n is at or
     # after its S, and every link enabled long before is used throughout
     seen = {link: set() for link in firsts}
-    checked = 0
     for crossing, words in processed_records(bench):
         if crossing is None or (since is not None and signed(crossing - since) < 0):
             continue
-        checked += 1
         inactive = words[0] >> 112 & 0xFFFF
         for link in range(bench.config.links):
             if link in disabled:
@@ -67,7 +65,6 @@ def check_inactive(bench: JtpBench, firsts: dict, disabled: set = frozenset(), s
     for link, outcomes in seen.items():
         if outcomes != {True, False}:
             bench.error(f"link {link}: records show it only {'inactive' if True in outcomes else 'used'}")
-    return checked
 
 
 def request_accepts(bench: JtpBench, crossings: list):
@@ -171,7 +168,7 @@ async def align_raised_while_joining(dut):
 
 @cocotb.test()
 async def link_ctrl_rewrites(dut):
-    # Link 5 is enabled at A = 6 with d = 1 and rewritten during joining and after it with the
+    # link 5 is enabled at A = 6 with d = 1 and rewritten during joining and after it with the
     # enable already set, once with auto-rejoin clear. Link 7 waits disabled at d = 0 and is
     # enabled with d = 3, so its S and G follow the new delay.
     config = config_from_dut(dut)
