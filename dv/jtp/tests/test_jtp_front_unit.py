@@ -756,8 +756,52 @@ async def ingress_rows_and_health(dut):
 
 
 @cocotb.test()
+async def ingress_align_raise(dut):
+    """ALIGN raised after joining ended sets the joining bit again until G reaches the new A."""
+    seed = int(cocotb.plusargs.get("bench_seed", "1"))
+    rng = random.Random(seed + 400)
+    bench = IngressBench(dut, seed + 400, align=1, orbit=3564)
+    await reset(dut, bench.idle_inputs())
+    health = bench.health
+
+    # enabled with d = 0 under A = 1, joining ends two strobes later
+    await bench.intervals(4, ("good",))
+    await bench.interval(change={"enable": 1, "delay": 0}, change_at=rng.randrange(3),
+                         delay_write=True)
+    await bench.wait_for(lambda: not health.joining, 4)
+    first = health.first_crossing
+
+    # the raise to 15, as software may write it while the global enable is clear
+    bench.align = 15
+    await bench.interval()
+    assert health.joining and unpack(LINK_STATE, read(dut.state_o))["joining"]
+
+    # a rewrite of LINK_CTRL that keeps the enable set does not restart joining
+    await bench.interval(change={"auto_rejoin": 1}, change_at=rng.randrange(PERIOD))
+    assert health.first_crossing == first
+
+    # the first crossing processed with the link again is S
+    await bench.wait_for(lambda: not health.joining, 20)
+    assert signed16(bench.crossing - bench.align - first) == 0
+
+    # a raise while joining stretches it, and a lower A ends it sooner
+    await bench.interval(change={"enable": 0}, change_at=rng.randrange(PERIOD))
+    bench.align = 4
+    await bench.interval(change={"enable": 1, "delay": 3}, change_at=rng.randrange(3),
+                         delay_write=True)
+    bench.align = 9
+    await bench.intervals(3, ("good",))
+    assert health.joining and health.join_distance == 5
+    bench.align = 7
+    await bench.wait_for(lambda: not health.joining, 20)
+    assert health.join_distance == 7
+    await bench.intervals(20, NOISY)
+    assert health.join_distance == JOIN_DISTANCE_MAX and not health.joining
+
+
+@cocotb.test()
 async def ingress_long_quarantine(dut):
-    """A rejoin after a forced quarantine held for more than 32,768 crossings."""
+    """A rejoin after a forced quarantine held for more than 98,304 crossings."""
     seed = int(cocotb.plusargs.get("bench_seed", "1"))
     rng = random.Random(seed)
     align = rng.randrange(2, 16)
@@ -770,15 +814,16 @@ async def ingress_long_quarantine(dut):
     await bench.interval(change={"enable": 1, "delay": delay}, change_at=2, delay_write=True)
     await bench.wait_for(lambda: not health.joining, 20)
 
-    # strobes two or three cycles apart run the crossing counter past half its range quickly
+    # strobes two or three cycles apart run the crossing counter once round and past half its
+    # range quickly, and the clean run stops at 65535 on the way
     await bench.interval(change={"force_quarantine": 1}, change_at=rng.randrange(PERIOD))
-    await bench.intervals(XING_MOD // 2 + 100, ("good",), gaps=(2, 3))
+    await bench.intervals(XING_MOD + XING_MOD // 2 + 100, ("good",), gaps=(2, 3))
 
     # released after the strobe of its interval, so the next strobe rejoins
     await bench.interval(change={"force_quarantine": 0}, change_at=rng.randrange(2, PERIOD))
     state = unpack(LINK_STATE, read(dut.state_o))
     assert state["quarantined"] and state["cause_forced"]
-    assert state["clean_run"] > XING_MOD // 2
+    assert state["clean_run"] == COUNT_MAX
 
     # G = R + d is far past A, so the joining bit clears at the rejoin strobe and the crossing
     # that it starts uses the link; K - A - S is negative as a signed 16-bit value here
@@ -1444,7 +1489,7 @@ def test_jtp_link_ingress(link, monkeypatch):
         parameters={"LINK": link},
         file_list=None,
         extra_sources=[ROOT / "rtl" / "sch_ram_1p.sv"] + sources("sch_jtp_link_ingress.sv"),
-        testcase="ingress_rows_and_health",
+        testcase=["ingress_rows_and_health", "ingress_align_raise"],
         plusargs=[f"+bench_seed={link + 1}"],
     )
 

@@ -870,6 +870,29 @@ async def proc_saturated_plateaus(dut):
 
 
 @cocotb.test()
+async def proc_saturated_block_centre(dut):
+    # a saturated 3x3 block clamps E3 over a 5x5 area and T at nine positions, and the unclamped
+    # S3 still puts its one jet at the centre of the block
+    bench = await start_bench(dut, 12, "plain")
+    links = bench.links
+    centres = [(min(6, links - 3), 5)]
+    centres += [(bench.rng.randint(2, links - 3), bench.rng.randint(2, ROWS - 3)) for _ in range(11)]
+    crossings = []
+    for c0, r0 in centres:
+        grid = empty_grid(links)
+        for dc in (-1, 0, 1):
+            for dr in (-1, 0, 1):
+                grid[c0 + dc][r0 + dr] = TOWER_FULL
+        crossings.append(bench.new_crossing(grid, used=[1] * links, status=[0] * links))
+    await bench.run_crossings(crossings)
+    await bench.read_back()
+    summary(bench)
+    for crossing, centre in zip(crossings, centres):
+        jets = jet_slots(crossing["record"])
+        assert [(jet["column"], jet["row"]) for jet in jets] == [centre], f"jet of a block at {centre}"
+
+
+@cocotb.test()
 async def proc_every_core_tower_over_threshold(dut):
     # every core tower over its cut and over the seeds, so both lists overflow and the
     # multiplicities reach seven
