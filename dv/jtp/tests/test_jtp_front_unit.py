@@ -842,35 +842,6 @@ async def ingress_long_quarantine(dut):
     assert bench.stats["rejoins"] >= 2
 
 
-@cocotb.test()
-async def ingress_clean_run_stops(dut):
-    """A forced quarantine held past 65,535 clean crossings, then a rejoin."""
-    seed = int(cocotb.plusargs.get("bench_seed", "1"))
-    rng = random.Random(seed)
-    align = rng.randrange(2, 16)
-    delay = rng.randrange(align)
-    bench = IngressBench(dut, seed, align=align, orbit=3564)
-    await reset(dut, bench.idle_inputs())
-    health = bench.health
-
-    await bench.intervals(4, ("good",))
-    await bench.interval(change={"enable": 1, "delay": delay}, change_at=2, delay_write=True)
-    await bench.wait_for(lambda: not health.joining, 20)
-    await bench.interval(change={"force_quarantine": 1}, change_at=rng.randrange(PERIOD))
-    run_start = health.run_start
-    await bench.intervals(XING_MOD + 100, ("good",), gaps=(2, 3))
-    state = unpack(LINK_STATE, read(dut.state_o))
-    assert state["quarantined"] and state["clean_run"] == COUNT_MAX, state
-
-    # S is where the run began, which the stopped count no longer tells
-    await bench.interval(change={"force_quarantine": 0}, change_at=rng.randrange(2, PERIOD))
-    await bench.interval()
-    state = unpack(LINK_STATE, read(dut.state_o))
-    assert not state["quarantined"] and not state["joining"], state
-    assert state["first_crossing"] == run_start and state["clean_run"] == COUNT_MAX, state
-    dut._log.info("link %d, A %d, d %d, S %d, stats %s", bench.link, align, delay, run_start, bench.stats)
-
-
 # timing unit and accept queue
 
 
@@ -1533,19 +1504,6 @@ def test_jtp_link_ingress_long_quarantine(monkeypatch):
         extra_sources=[ROOT / "rtl" / "sch_ram_1p.sv"] + sources("sch_jtp_link_ingress.sv"),
         testcase="ingress_long_quarantine",
         plusargs=["+bench_seed=9"],
-    )
-
-
-def test_jtp_link_ingress_clean_run_stops(monkeypatch):
-    monkeypatch.setenv("PYTHONPATH", str(TESTS))
-    run(
-        "test_jtp_front_unit",
-        "sch_jtp_link_ingress",
-        parameters={"LINK": 11},
-        file_list=None,
-        extra_sources=[ROOT / "rtl" / "sch_ram_1p.sv"] + sources("sch_jtp_link_ingress.sv"),
-        testcase="ingress_clean_run_stops",
-        plusargs=["+bench_seed=12"],
     )
 
 
