@@ -5,6 +5,9 @@ from jtp.model import jtp_algo
 from jtp.model.jtp_algo import BankSettings, Row
 
 XING_MOD = 1 << 16
+
+# the join distance G counts no further, which is past every alignment latency
+JOIN_DISTANCE_MAX = 16
 WORD_MASK = (1 << 128) - 1
 COUNTER_MASK = 0xFFFFFFFF
 
@@ -260,6 +263,9 @@ class LinkState:
     clean_run: int = 0
     missing_run: int = 0
     first: int = 0
+    run_start: int = 0
+    join_distance: int = 0
+    join_cycle: int | None = None
 
     frames_in_interval: int = 0
     first_frame: tuple | None = None
@@ -644,6 +650,8 @@ class JtpModel:
         if enable and not was:
             crossing = self.crossing + (1 if accepted_strobe else 0)
             link.first = wrap(crossing + 1 - delay)
+            link.join_distance = delay - 1
+            link.join_cycle = cycle
             link.joining = True
             link.quarantined = False
             link.score = 0
@@ -712,6 +720,11 @@ class JtpModel:
                         self.rt_expected.pop(self.current.start + config.rt_latency + offset, None)
         self.current = None
 
+        # a join distance set in this cycle already counts this strobe
+        for link in self.links:
+            if link.join_cycle != cycle:
+                link.join_distance = min(link.join_distance + 1, JOIN_DISTANCE_MAX)
+
         # close the interval of the crossing open so far
         if self.strobes > 0:
             self.close_interval(cycle, suppressed)
@@ -723,9 +736,10 @@ class JtpModel:
         self.last_strobe = cycle
         self.last_strobe_bcid = strobe_bcid
 
+        # a later raise of ALIGN sets the joining bit again until G reaches the new A
         for link in self.links:
-            if link.joining and signed(self.crossing - self.align - link.first) >= 0:
-                link.joining = False
+            if link.enable:
+                link.joining = link.join_distance < self.align
 
         if self.first_processed is not None and signed(self.crossing - self.first_processed) >= EXPIRE_AGE:
             self.past_first = True
@@ -767,6 +781,8 @@ class JtpModel:
             link.clean_run = 0
         else:
             link.score = min(max(link.score - 1, 0), link.limit)
+            if link.clean_run == 0:
+                link.run_start = wrap(self.crossing - link.delay)
             link.clean_run = min(link.clean_run + 1, 0xFFFF)
         link.missing_run = link.missing_run + 1 if row.missing else 0
         entering = False
@@ -784,11 +800,13 @@ class JtpModel:
             self.suppressed += rejoin
             link.clean_run = 0
         if rejoin and not suppressed:
-            row_crossing = wrap(self.crossing - link.delay)
             link.quarantined = False
             link.score = 0
             link.cause_forced = link.cause_stuck = link.cause_score = False
-            link.first = wrap(row_crossing - link.clean_run + 1)
+            # the clean run stops at 65535, so S comes from the crossing that started it
+            link.first = link.run_start
+            link.join_distance = min(link.clean_run + link.delay, JOIN_DISTANCE_MAX)
+            link.join_cycle = cycle
             link.joining = True
 
     def on_frame(self, index: int, data: int, error: int):

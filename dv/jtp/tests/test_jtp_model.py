@@ -158,6 +158,223 @@ def test_error_score_quarantine_and_rejoin():
     assert not state.joining and state.used
 
 
+def strobes_after(script, count):
+    target = script.model.strobes + count
+    while script.model.strobes < target:
+        script.run(1)
+
+
+def test_enable_beside_a_strobe_sets_join_distance():
+    # d = 2 and A = 4: the enable of a strobe's cycle leaves G at 1, and three more strobes join
+    script = Script()
+    link = 6
+    script.run(8 * 6 - 1 - script.cycle)
+    script.write(LINK_BASE + 0x40 * link + LINK_CTRL, 0x205)
+    state = script.model.links[link]
+    assert script.cycle % 8 == 0
+    assert state.joining and state.join_distance == 1
+    assert state.first == (script.index + 1 - 2) % 65536
+    strobes_after(script, 2)
+    assert state.joining and state.join_distance == 3
+    strobes_after(script, 1)
+    assert not state.joining and not script.model.errors
+
+
+def test_enable_with_no_delay_joins_after_a_plus_one_strobes():
+    script = Script()
+    link = 2
+    script.run(8 * 6 + 2 - script.cycle)
+    script.write(LINK_BASE + 0x40 * link + LINK_CTRL, 0x5)
+    state = script.model.links[link]
+    assert state.joining and state.join_distance == -1
+    strobes_after(script, 4)
+    assert state.joining
+    strobes_after(script, 1)
+    assert not state.joining
+
+
+def test_rejoin_after_a_long_forced_quarantine():
+    # a clean run past 32,768 crossings, where K - A - S is negative as a signed 16-bit value
+    script = Script(links=8)
+    link = 3
+    address = LINK_BASE + 0x40 * link + LINK_CTRL
+    script.write(address, 0x7)
+    state = script.model.links[link]
+    assert state.quarantined and state.cause_forced
+    script.run(4 * 33000, strobe_every=4)
+    assert state.quarantined and state.clean_run > 32768 and state.join_distance == 16
+    script.write(address, 0x5)
+    strobes_after(script, 1)
+    assert not state.quarantined and not state.joining and state.used
+    assert signed(script.model.crossing - script.model.align - state.first) < 0
+    assert not script.model.errors, script.model.errors
+
+
+def run_into(script, crossing, phase=4):
+    # stop in the interval of the given crossing, so the next write completes in cycle phase of it
+    while not (script.model.crossing == crossing and script.cycle % 8 == phase - 1):
+        script.run(1)
+
+
+def processed(script, crossing):
+    model = script.model
+    return [record for record in model.records + model.in_flight if record.crossing == crossing]
+
+
+def test_raised_align_sets_joining_again():
+    # A = 1 and d = 0, enabled at K = 100 so S = 101. Joining clears at the strobe that opens
+    # 102 (G = 1). ALIGN 15 then sets it again from the strobe that opens 103 (G = 2), which
+    # processes crossing 88, and link 0 is first used at 116, for crossing 101.
+    script = Script()
+    script.write(REG_ALIGN, 1)
+    state = script.model.links[0]
+    run_into(script, 100)
+    script.write(LINK_BASE + LINK_CTRL, 0x5)
+    assert state.first == 101 and state.join_distance == -1 and state.joining
+    strobes_after(script, 1)
+    assert state.joining and state.join_distance == 0
+    strobes_after(script, 1)
+    assert script.model.crossing == 102 and not state.joining
+
+    script.write(REG_ALIGN, 15)
+    script.write(REG_CTRL, CTRL_ENABLE)
+    assert not state.joining
+    strobes_after(script, 1)
+    assert script.model.crossing == 103 and state.joining and state.join_distance == 2
+    while script.model.crossing != 116:
+        assert state.joining
+        strobes_after(script, 1)
+    assert not state.joining and state.join_distance == 15
+
+    for crossing in range(88, 102):
+        [record] = processed(script, crossing)
+        assert record.valid
+        assert bool(record.used & 1) == (crossing == 101), crossing
+        assert (record.record.words[0] >> 112 & 1) == (crossing != 101), crossing
+    assert not script.model.errors, script.model.errors
+
+
+def test_align_raise_while_joining_and_after():
+    # A = 4 and d = 0, enabled at K = 50 (S = 51). ALIGN 8 written at G = 1 holds joining to
+    # K = 59 instead of 55, and ALIGN 15 written once G has stopped at 16 leaves it clear
+    script = Script()
+    state = script.model.links[3]
+    run_into(script, 50)
+    script.write(LINK_BASE + 0x40 * 3 + LINK_CTRL, 0x5)
+    strobes_after(script, 2)
+    assert script.model.crossing == 52 and state.joining and state.join_distance == 1
+    script.write(REG_ALIGN, 8)
+    for crossing in range(53, 59):
+        strobes_after(script, 1)
+        assert state.joining, crossing
+    strobes_after(script, 1)
+    assert script.model.crossing == 59 and not state.joining
+
+    while state.join_distance < 16:
+        strobes_after(script, 1)
+    assert script.model.crossing == 67
+    script.write(REG_ALIGN, 15)
+    strobes_after(script, 3)
+    assert not state.joining
+
+    # lowered while joining, the bit clears at the next strobe
+    script.write(LINK_BASE + 0x40 * 3 + LINK_CTRL, 0x4)
+    script.write(LINK_BASE + 0x40 * 3 + LINK_CTRL, 0x5)
+    strobes_after(script, 4)
+    assert state.joining and state.join_distance == 3
+    script.write(REG_ALIGN, 3)
+    assert state.joining
+    strobes_after(script, 1)
+    assert not state.joining
+    assert not script.model.errors, script.model.errors
+
+
+def test_link_ctrl_rewrite_does_not_restart_joining():
+    # A = 4 and d = 2, enabled at K = 30 (S = 29, G = 1). Rewrites with the enable already set,
+    # one of them clearing auto-rejoin, keep S and G, so joining still clears at K = 33.
+    script = Script()
+    address = LINK_BASE + 0x40 * 9 + LINK_CTRL
+    state = script.model.links[9]
+    run_into(script, 30)
+    script.write(address, 0x205)
+    assert state.first == 29 and state.join_distance == 1
+    strobes_after(script, 1)
+    script.write(address, 0x205)
+    script.write(address, 0x201)
+    assert state.first == 29 and state.join_distance == 2 and state.joining
+    strobes_after(script, 1)
+    assert state.joining
+    strobes_after(script, 1)
+    assert script.model.crossing == 33 and not state.joining
+
+    script.write(address, 0x205)
+    strobes_after(script, 1)
+    assert state.first == 29 and not state.joining and state.used
+    assert not script.model.errors, script.model.errors
+
+
+def test_enable_with_a_new_delay():
+    # a disabled link at d = 0 enabled with d = 3 at K = 40: S = 38 and G = 2 from the new
+    # delay, so joining clears at K = 42
+    script = Script()
+    address = LINK_BASE + 0x40 * 4 + LINK_CTRL
+    state = script.model.links[4]
+    run_into(script, 40)
+    script.write(address, 0x305)
+    assert state.delay == 3 and state.first == 38 and state.join_distance == 2
+    strobes_after(script, 1)
+    assert state.joining
+    strobes_after(script, 1)
+    assert script.model.crossing == 42 and not state.joining
+    assert not script.model.errors, script.model.errors
+
+
+def test_clean_run_stops_at_65535():
+    script = Script(links=8)
+    script.offset = 1
+    link = 1
+    script.write(LINK_BASE + 0x40 * link + LINK_CTRL, 0x7)
+    state = script.model.links[link]
+    script.run(2 * 65600, strobe_every=2)
+    assert state.quarantined and state.clean_run == 65535
+    assert state.clean_word() & 0xFFFF == 0xFFFF
+
+    # the run began with the first row after reset, crossing 1, which stays S at the rejoin
+    script.write(LINK_BASE + 0x40 * link + LINK_CTRL, 0x5)
+    script.run(2, strobe_every=2)
+    assert not state.quarantined and state.first == 1 and state.join_distance == 16
+    assert state.clean_word() >> 16 == 1
+    assert not script.model.errors, script.model.errors
+
+
+def test_delay_write_in_a_strobe_cycle_counts_that_row():
+    # A quarantined link at d = 0 takes d = 1 in the cycle of the strobe that closes crossing K.
+    # That strobe writes the row of K - 1 under the new delay, from the frame sent for K - 1, so
+    # it is clean and the clean run restarts at one rather than zero.
+    script = Script()
+    link = 2
+    address = LINK_BASE + 0x40 * link + LINK_CTRL
+    script.write(address, 0x7)
+    state = script.model.links[link]
+    strobes_after(script, 12)
+    assert state.quarantined and state.clean_run > 5
+
+    # frames from crossing K on are sent one crossing late
+    while script.cycle % 8 != 7:
+        script.run(1)
+    script.delays[link] = 1
+    script.run(1)
+    closing = script.model.crossing
+    script.run(7)
+    script.write(address, 0x107)
+    assert script.cycle % 8 == 0 and script.model.crossing == closing + 1
+    assert state.delay == 1 and state.clean_run == 1 and not state.missing_run
+    strobes_after(script, 1)
+    assert state.clean_run == 2
+    assert script.model.link_counters[link]["errors"].exact() == 0
+    assert not script.model.errors, script.model.errors
+
+
 def test_refusals():
     script = enabled_script()
     model = script.model

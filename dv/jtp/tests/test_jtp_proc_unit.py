@@ -149,6 +149,7 @@ def before(pos_a, pos_b):
 
 
 def local_maximum(values, c, r):
+    """Values may be tuples, which compare in lexicographic order."""
     v = values[(c, r)]
     for dc in (-1, 0, 1):
         for dr in (-1, 0, 1):
@@ -201,11 +202,13 @@ def reference_record(crossing, links, top_k, settings):
                 sat = sat or saturated[(c + dc, r + dr)]
         return total, sat
 
-    s3, sat3, e3 = {}, {}, {}
+    # jets are ordered by E3, the unclamped S3, the centre tower and then by position
+    s3, sat3, e3, jet_order = {}, {}, {}, {}
     for c in range(1, links - 1):
         for r in range(1, ROWS - 1):
             s3[(c, r)], sat3[(c, r)] = window(c, r, 1)
             e3[(c, r)] = E3_FULL if sat3[(c, r)] else s3[(c, r)]
+            jet_order[(c, r)] = (e3[(c, r)], s3[(c, r)], towers[(c, r)])
             assert s3[(c, r)] < (1 << 14)
 
     core = [(c, r) for c in range(2, links - 2) for r in range(2, ROWS - 2)]
@@ -220,7 +223,7 @@ def reference_record(crossing, links, top_k, settings):
         if local_maximum(towers, c, r) and towers[(c, r)] >= cluster_seed:
             isolated = 16 * (s5 - s3[(c, r)]) <= bank["iso_fraction"] * s3[(c, r)] + 16 * bank["iso_offset"]
             clusters.append(dict(energy=e3[(c, r)], column=c, row=r, isolated=isolated, saturated=sat3[(c, r)]))
-        if local_maximum(e3, c, r) and e5 >= jet_seed:
+        if local_maximum(jet_order, c, r) and e5 >= jet_seed:
             jets.append(dict(energy=e5, column=c, row=r, saturated=sat5))
 
     rank = lambda item: (-item["energy"], item["column"], item["row"])
@@ -317,6 +320,17 @@ def grid_saturated(rng, links):
     grid = grid_jets(rng, links)
     for _ in range(rng.randint(1, 3)):
         grid[rng.randrange(links)][rng.randrange(ROWS)] = TOWER_FULL
+    return grid
+
+
+def grid_saturated_plateau(rng, links):
+    # every window that touches the block is saturated, so only S3 finds its centre
+    width, height = rng.choice([(3, 3), (2, 3), (3, 2), (2, 2), (1, 3)])
+    c0, r0 = rng.randint(1, links - 1 - width), rng.randint(1, ROWS - 1 - height)
+    grid = empty_grid(links)
+    for c in range(c0, c0 + width):
+        for r in range(r0, r0 + height):
+            grid[c][r] = TOWER_FULL
     return grid
 
 
@@ -782,6 +796,52 @@ async def proc_equal_neighbours(dut):
     summary(bench)
 
 
+def jet_slots(record):
+    field = record >> 128
+    slots = []
+    for slot in range(8):
+        value = (field >> (24 * slot)) & 0xFFFFFF
+        if value:
+            slots.append(dict(energy=value & 0x7FFF, row=(value >> 15) & 0xF, column=(value >> 19) & 0xF))
+    return slots
+
+
+@cocotb.test()
+async def proc_narrow_deposits(dut):
+    # one tower alone gives its jet at its own position, also on the first and last core rows and
+    # columns, and of two towers side by side the larger one holds the jet
+    bench = await start_bench(dut, 10, "plain")
+    links = bench.links
+    crossings = []
+    expected = []
+    for _ in range(12):
+        grid = empty_grid(links)
+        c, r = bench.rng.choice([2, 3, links - 4, links - 3]), bench.rng.randint(2, ROWS - 3)
+        value = bench.rng.choice([1, bench.rng.randint(2, 1022), TOWER_FULL])
+        grid[c][r] = value
+        crossings.append(bench.new_crossing(grid, used=[1] * links, status=[0] * links))
+        expected.append((c, r))
+    for _ in range(12):
+        grid = empty_grid(links)
+        dc, dr = bench.rng.choice([(1, 0), (0, 1)])
+        c, r = bench.rng.randint(2, links - 3 - dc), bench.rng.randint(2, ROWS - 3 - dr)
+        high = bench.rng.randint(2, 1023)
+        low = bench.rng.randint(1, high - 1)
+        if bench.rng.random() < 0.5:
+            grid[c][r], grid[c + dc][r + dr] = high, low
+            expected.append((c, r))
+        else:
+            grid[c][r], grid[c + dc][r + dr] = low, high
+            expected.append((c + dc, r + dr))
+        crossings.append(bench.new_crossing(grid, used=[1] * links, status=[0] * links))
+    await bench.run_crossings(crossings)
+    await bench.read_back()
+    summary(bench)
+    for crossing, (c, r) in zip(crossings, expected):
+        jets = jet_slots(crossing["record"])
+        assert [(jet["column"], jet["row"]) for jet in jets] == [(c, r)], f"jet of a deposit at {(c, r)}"
+
+
 @cocotb.test()
 async def proc_flat_fields(dut):
     # flat fields with zero cuts and seeds, where the tie order alone picks the maxima, then with
@@ -802,6 +862,34 @@ async def proc_flat_fields(dut):
 @cocotb.test()
 async def proc_saturated_towers(dut):
     await directed(dut, 5, grid_saturated)
+
+
+@cocotb.test()
+async def proc_saturated_plateaus(dut):
+    await directed(dut, 11, grid_saturated_plateau, mode="plain", used=[1] * int(dut.LINKS.value), status=None)
+
+
+@cocotb.test()
+async def proc_saturated_block_centre(dut):
+    # a saturated 3x3 block clamps E3 over a 5x5 area and T at nine positions, and the unclamped
+    # S3 still puts its one jet at the centre of the block
+    bench = await start_bench(dut, 12, "plain")
+    links = bench.links
+    centres = [(min(6, links - 3), 5)]
+    centres += [(bench.rng.randint(2, links - 3), bench.rng.randint(2, ROWS - 3)) for _ in range(11)]
+    crossings = []
+    for c0, r0 in centres:
+        grid = empty_grid(links)
+        for dc in (-1, 0, 1):
+            for dr in (-1, 0, 1):
+                grid[c0 + dc][r0 + dr] = TOWER_FULL
+        crossings.append(bench.new_crossing(grid, used=[1] * links, status=[0] * links))
+    await bench.run_crossings(crossings)
+    await bench.read_back()
+    summary(bench)
+    for crossing, centre in zip(crossings, centres):
+        jets = jet_slots(crossing["record"])
+        assert [(jet["column"], jet["row"]) for jet in jets] == [centre], f"jet of a block at {centre}"
 
 
 @cocotb.test()
