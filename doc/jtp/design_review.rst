@@ -179,3 +179,91 @@ Review of the specification
        wins over the swap's clear, and an assertion checks that the arm drops
        with every swap that meets no such write.
      - ``test_jtp_top_collisions::test_writes_near_swap[arm-1]``
+
+Review of the jet position and joining rules
+--------------------------------------------
+
+The tie order of jets and the joining rule were changed after the block was
+built, and both changes were reviewed from their text and the specification
+alone before they were merged. Rows 15 and 16 are the faults that prompted the
+changes, and rows 17 to 21 were found in the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - A single tower at core position (c, r) gives nine equal E3 values.
+       Ordered by position alone, its jet was placed at (c - 1, r - 1), and
+       a deposit whose first such position lies in the environment gave no
+       jet in this processor.
+     - high
+     - Equal E3 values are ordered by the prepared centre tower next, then by
+       position. The window engine carries the tower-order bits of its
+       cluster test into the jet compare, so no stage is added.
+     - ``test_jtp_top_jet_position``,
+       ``test_jtp_proc_unit`` (``proc_narrow_deposits``),
+       ``test_jtp_algo_model``
+   * - 16
+     - A forced quarantine is held for more than 32,767 clean crossings and
+       then released. K - A - S, taken as a signed 16-bit number, was
+       negative, so the link stayed joining and unused for up to 32,768
+       crossings.
+     - medium
+     - Each link keeps a join distance G that stops at 16. The joining bit is
+       G < A, so no run length or counter wrap delays it.
+     - ``test_jtp_front_unit`` (``ingress_long_quarantine``),
+       ``test_jtp_model``, assertions in ``sch_jtp_link_ingress``
+   * - 17
+     - With the global enable clear and A = 1, link 0 is enabled with d = 0
+       at K = 100 and its joining bit clears at the strobe that opens 102.
+       ``ALIGN`` is written to 15 and the block enabled. The strobe that
+       opens 103 processes crossing 88 and used rows 88 to 100, written
+       before the enable.
+     - high
+     - The joining bit is set to G < A at every strobe with the A in force,
+       so raising ``ALIGN`` sets it again until G reaches the new A. The link
+       is first used for crossing 101.
+     - ``test_jtp_top_joining`` (``align_raised_after_join``),
+       ``test_jtp_front_unit`` (``ingress_align_raise``)
+   * - 18
+     - A delay-changing ``LINK_CTRL`` write completes in the cycle of a
+       strobe. The text said both that the clean run is zero after that
+       cycle and that the row closed by that strobe is the first to count.
+     - medium
+     - One outcome is stated: the strobe in the completing cycle counts its
+       row under the new delay. The RTL already did this.
+     - ``test_jtp_front_unit`` (delay writes at each offset),
+       ``test_jtp_model``
+   * - 19
+     - ``LINK_CTRL`` is rewritten with the enable already set, for example
+       to clear auto-rejoin. It could be read as an enable that restarts
+       joining and drops the link for A - d + 1 crossings.
+     - low
+     - An enable is a change of the enable bit from 0 to 1, and d is the
+       delay after that write.
+     - ``test_jtp_top_joining`` (``link_ctrl_rewrites``),
+       ``test_jtp_front_unit`` (``ingress_align_raise``)
+   * - 20
+     - A link is quarantined with auto-rejoin clear for 65,600 clean
+       crossings. A wrapping clean run would rejoin it 192 crossings late
+       with a join distance of 1 + d.
+     - low
+     - The clean run stops at 65,535, as the RTL already did, and the
+       specification says so.
+     - ``test_jtp_front_unit`` (``ingress_long_quarantine``), assertion in
+       ``sch_jtp_link_ingress``
+   * - 21
+     - A 3 x 3 block of saturated towers is centred on (6, 5). Every window
+       from (4, 3) to (8, 7) is saturated with E3 = 16383 and the nine block
+       towers are all 1023, so the jet went to the corner (5, 4).
+     - low
+     - Jets are ordered by E3, then the unclamped S3, then the centre tower,
+       then position.
+     - ``test_jtp_top_jet_position``,
+       ``test_jtp_proc_unit`` (``proc_saturated_block_centre``)
