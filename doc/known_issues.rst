@@ -52,16 +52,6 @@ feature is missing, and no data corruption or hang is known.
        through the model's check that no fragment that is not window-lost
        reads a row written after an irregular strobe that followed its
        accept, never through shifted samples.
-   * - Jet trigger processor: joining after a long clean run
-     - The joining bit clears when K - A - S, taken as a signed 16-bit
-       number, is zero or more, and at a rejoin S is the first crossing of the
-       clean run. A clean run of more than 32,767 crossings before the rejoin,
-       as after a long forced quarantine or an auto-rejoin set late, makes the
-       difference negative, so the link stays joining and unused until it
-       reaches zero, up to 32,768 crossings (about 0.8 ms). The link ingress
-       follows the specification here, and no test makes so long a run.
-       Clearing the joining bit at a rejoin after a run of 1,024 crossings or
-       more would remove the gap and needs a change of the specification.
    * - Layout of the units not complete (``make pnr`` fails)
      - The whole block is laid out unit by unit, because its layout build
        (4 links, 6 channels, W = 5, one pipeline) synthesizes to 295,270
@@ -96,24 +86,6 @@ feature is missing, and no data corruption or hang is known.
        strobes eight cycles apart. Strobes two cycles apart leave links 0 and
        1 no free ring cycle, so a fragment's reads of them wait until the
        strobes space out or the entry expires.
-   * - Jet trigger processor: jet position of a narrow deposit
-     - A jet is placed where S3 is a local maximum, and equal S3 values are
-       ordered by position alone, as the specification states. A single tower
-       at (c, r) gives nine equal S3 values, so its jet is placed at
-       (c - 1, r - 1), and a deposit whose first such position lies in the
-       environment gives no jet in this processor. The neighbouring
-       processor, whose core holds that position, reports it. Ordering equal
-       S3 values by the centre tower first would place the jet on the
-       deposit and needs a change of the specification, the window engine
-       and the model.
-   * - Jet trigger processor: a disable longer than the crossing counter
-     - A strobe after an enable starts nothing for a crossing at or before
-       the latest one started, compared by the strobes taken since and not
-       modulo 2^16. No test disables the block for 32,767 crossings or more
-       (about 262,000 cycles), beyond which a signed comparison modulo 2^16
-       would skip the strobes after the enable. At the pace of the other
-       top-level tests such a run takes about three minutes, and the timing
-       unit's own test would be the place for it.
    * - Gate-level test not repeated (``make gl-test``)
      - It passed on the layout build's netlist from before the RAM read hold
        registers were removed. A run on the netlist of ``make synth-layout``
