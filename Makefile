@@ -64,16 +64,20 @@ accuracy:
 
 FORMAL_PROOFS := sch_fifo sch_accept_queue sch_event_builder sch_scheduler sch_out_buffer \
   sch_out_arbiter
+JTP_FORMAL_PROOFS := sch_jtp_merge sch_jtp_accept_queue
 
 # every proof runs its prove and cover tasks, then the harnesses run in Verilator on random inputs
 formal:
 	mkdir -p build/formal
-	cd dv/formal && for proof in $(FORMAL_PROOFS); do \
+	cd dv/formal && for proof in $(FORMAL_PROOFS) $(JTP_FORMAL_PROOFS); do \
 	  TMPDIR=/tmp sby -f --prefix ../../build/formal/$$proof $${proof}_formal.sby || exit 1; \
 	done
 	verilator --binary --assert -j 2 --Mdir build/formal/sim --top-module sch_random_formal \
 	  -F dv/formal/sch_random_formal.f
 	build/formal/sim/Vsch_random_formal +verilator+seed+1 +verilator+rand+reset+2
+	verilator --binary --assert -j 2 --Mdir build/formal/jtp_sim --top-module sch_jtp_random_formal \
+	  -F dv/formal/sch_jtp_random_formal.f
+	build/formal/jtp_sim/Vsch_jtp_random_formal +verilator+seed+1 +verilator+rand+reset+2
 
 coverage:
 	$(VENV)/bin/python dv/coverage/report.py

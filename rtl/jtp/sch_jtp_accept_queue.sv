@@ -130,4 +130,9 @@ module sch_jtp_accept_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    head_valid_o && head_o.expired && !pop_i |=> head_o.expired);
 
+  for (genvar i = 0; i < Depth; i++) begin : g_expiry_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     expired[i] && !(push_i && wr_ptr[IndexW-1:0] == IndexW'(i)) |=> expired[i]);
+  end
+
 endmodule
