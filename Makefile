@@ -64,7 +64,7 @@ accuracy:
 
 FORMAL_PROOFS := sch_fifo sch_accept_queue sch_event_builder sch_scheduler sch_out_buffer \
   sch_out_arbiter
-JTP_FORMAL_PROOFS := sch_jtp_merge sch_jtp_accept_queue
+JTP_FORMAL_PROOFS := sch_jtp_merge sch_jtp_accept_queue sch_jtp_readout
 
 # every proof runs its prove and cover tasks, then the harnesses run in Verilator on random inputs
 formal:

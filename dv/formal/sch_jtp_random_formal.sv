@@ -8,6 +8,10 @@ module sch_jtp_random_formal;
   localparam int unsigned FirstOdds = 8;
   localparam int unsigned StrobeOdds = 64;
   localparam int unsigned DisableOdds = 512;
+  localparam int unsigned ReadoutStrobeOdds = 4;
+  localparam int unsigned OldOdds = 16;
+  localparam int unsigned ExpireOdds = 256;
+  localparam int unsigned ReadoutLinks = JTP_FORMAL_READOUT_CFG.links;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -15,6 +19,11 @@ module sch_jtp_random_formal;
   logic first;
   logic strobe;
   logic enable;
+  logic [2*StimW-1:0] readout_stim;
+  logic readout_strobe;
+  logic [9:0] age;
+  logic expire;
+  logic [JTP_RECORD_W-1:0] record_data;
   int unsigned cycles;
   int unsigned cycle = 0;
 
@@ -44,10 +53,33 @@ module sch_jtp_random_formal;
       .track_i          (stim[99])
   );
 
+  sch_jtp_readout_formal u_readout (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .strobe_i      (readout_strobe),
+      .load_i        (readout_stim[0]),
+      .entry_i       (readout_stim[64+:$bits(sch_jtp_accept_t)]),
+      .age_i         (age),
+      .expire_i      (expire),
+      .write_step_i  (readout_stim[1]),
+      .record_grant_i(readout_stim[2]),
+      .record_data_i (record_data),
+      .ring_grant_i  (readout_stim[4:3]),
+      .ring_row_i    (readout_stim[StimW+:ReadoutLinks*$bits(sch_jtp_row_t)]),
+      .tready_i      (readout_stim[5] || readout_stim[6]),
+      .track_take_i  (readout_stim[7]),
+      .track_word_i  (readout_stim[8])
+  );
+
   // checks that fired, counted across resets
   int unsigned merge_hits = 0;
   int unsigned queue_hits = 0;
   int unsigned expired_hits = 0;
+  int unsigned packet_hits = 0;
+  int unsigned abort_hits = 0;
+  int unsigned word_hits = 0;
+  int unsigned refused_hits = 0;
+  int unsigned wrap_hits = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -57,6 +89,15 @@ module sch_jtp_random_formal;
       expired_hits <= expired_hits + 32'(u_accept_queue.tracked_pop &&
                                          u_accept_queue.head.expired &&
                                          !u_accept_queue.tracked_expired_at_push);
+      packet_hits <= packet_hits + 32'(u_readout.tracked_header);
+      abort_hits <= abort_hits + 32'(u_readout.tracked_header &&
+                                     u_readout.out_header.flags.expired &&
+                                     !u_readout.tracked_entry.expired);
+      word_hits <= word_hits + 32'(u_readout.tracked_sent);
+      refused_hits <= refused_hits + 32'(u_readout.head_valid && !u_readout.head_pop &&
+                                         u_readout.u_dut.u_readout.state == 0 &&
+                                         u_readout.u_dut.u_readout.head_ready);
+      wrap_hits <= wrap_hits + 32'(u_readout.tracked_sent && u_readout.tracked_addr == '0);
     end
   end
 
@@ -69,6 +110,19 @@ module sch_jtp_random_formal;
     first  <= $urandom_range(FirstOdds - 1) == 0;
     strobe <= $urandom_range(StrobeOdds - 1) == 0;
     enable <= $urandom_range(DisableOdds - 1) != 0;
+    for (int i = 0; i < 2 * StimW / 32; i++) begin
+      readout_stim[i*32+:32] <= $urandom;
+    end
+    for (int i = 0; i < JTP_RECORD_W / 32; i++) begin
+      record_data[i*32+:32] <= $urandom;
+    end
+    readout_strobe <= $urandom_range(ReadoutStrobeOdds - 1) == 0;
+    expire <= $urandom_range(ExpireOdds - 1) == 0;
+    if ($urandom_range(OldOdds - 1) == 0) begin
+      age <= 10'($urandom_range(JTP_EXPIRE_AGE + 1, JTP_EXPIRE_AGE - 6));
+    end else begin
+      age <= 10'($urandom_range(31));
+    end
     if (cycle < 4) begin
       rst_n <= 1'b0;
     end else if ($urandom_range(ResetOdds - 1) == 0) begin
@@ -81,7 +135,12 @@ module sch_jtp_random_formal;
       $display("merge cycles with a full list of the largest keys %0d", merge_hits);
       $display("accept queue tracked entries %0d, expired while queued %0d", queue_hits,
                expired_hits);
-      if (merge_hits == 0 || queue_hits == 0 || expired_hits == 0) begin
+      $display("readout tracked packets %0d, aborted %0d, tracked words %0d", packet_hits,
+               abort_hits, word_hits);
+      $display("readout takes refused for room %0d, tracked words after a pointer wrap %0d",
+               refused_hits, wrap_hits);
+      if (merge_hits == 0 || queue_hits == 0 || expired_hits == 0 || packet_hits == 0 ||
+          abort_hits == 0 || word_hits == 0 || refused_hits == 0 || wrap_hits == 0) begin
         $fatal(1, "a tracked check never fired");
       end
       $finish;

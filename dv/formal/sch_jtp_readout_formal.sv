@@ -1,0 +1,322 @@
+module sch_jtp_readout_formal
+  import sch_jtp_pkg::*;
+  import sch_jtp_formal_pkg::*;
+#(
+    localparam sch_jtp_cfg_t Cfg   = JTP_FORMAL_READOUT_CFG,
+    localparam int unsigned  Links = Cfg.links,
+    localparam int unsigned  Depth = Cfg.out_fifo_depth,
+    localparam int unsigned  PtrW  = $clog2(Depth) + 1,
+    localparam int unsigned  AgeW  = 10
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic strobe_i,
+    input logic load_i,
+    input sch_jtp_accept_t entry_i,
+    input logic [AgeW-1:0] age_i,
+    input logic expire_i,
+    input logic write_step_i,
+    input logic record_grant_i,
+    input logic [JTP_RECORD_W-1:0] record_data_i,
+    input logic [Links-1:0] ring_grant_i,
+    input sch_jtp_row_t [Links-1:0] ring_row_i,
+    input logic tready_i,
+    input logic track_take_i,
+    input logic track_word_i
+);
+
+  localparam int unsigned RecordOnlyWords = 1 + JTP_RECORD_WORDS;
+  localparam int unsigned TowerWords = RecordOnlyWords + Links;
+  localparam int unsigned SkidDepth = 3;
+  localparam int unsigned CountW = 6;
+  localparam logic [JTP_XING_W-1:0] ExpireAge = JTP_XING_W'(JTP_EXPIRE_AGE);
+  localparam logic [PtrW-1:0] DepthWords = PtrW'(Depth);
+  localparam int unsigned PayloadW = 4;
+
+  // Words between the write pointer and the stream: the FIFO, the skid and its read stage.
+  localparam logic [PtrW-1:0] Span = PtrW'(Depth + SkidDepth + 1);
+
+  logic [JTP_RECORD_W-1:0] record_data;
+  sch_jtp_row_t [Links-1:0] ring_row;
+  sch_jtp_summary_t summary_mask;
+  logic head_pop;
+  sch_jtp_ring_req_t record_req;
+  sch_jtp_ring_req_t [Links-1:0] ring_req;
+  logic record_grant;
+  logic [Links-1:0] ring_grant;
+  logic tvalid;
+  logic [JTP_AXI_W-1:0] tdata;
+  logic tlast;
+  logic wr_valid;
+  logic wr_last;
+  logic [JTP_AXI_W-1:0] wr_data;
+  logic [PtrW-1:0] wr_ptr;
+  logic [PtrW-1:0] alloc_ptr;
+  logic [PtrW-1:0] commit_ptr;
+  logic [PtrW-1:0] rd_ptr;
+  logic [PtrW-1:0] frag_start;
+  logic abort;
+  logic read_valid;
+  logic skid_full;
+
+  // The proof must start in reset, and only an initial value can say so.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    reset_seen <= reset_seen || !rst_ni;
+  end
+
+  assume property (@(posedge clk_i) reset_seen || !rst_ni);
+
+  // crossing timebase and the last record written, which follows it in crossing order
+  logic [JTP_XING_W-1:0] crossing;
+  sch_jtp_written_t written;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crossing <= '0;
+      written  <= '0;
+    end else begin
+      crossing <= crossing + JTP_XING_W'(strobe_i);
+      if (write_step_i) begin
+        written.valid <= 1'b1;
+        written.crossing <= written.crossing + JTP_XING_W'(written.crossing != crossing);
+      end
+    end
+  end
+
+  // The readout carries record and tower words without looking at them, apart from the summary's
+  // valid flag and inactive links. Payloads are cut to a few bits to keep the unrolled proof small.
+  always_comb begin
+    summary_mask = '0;
+    summary_mask.valid = 1'b1;
+    summary_mask.inactive_links = '1;
+    record_data = '0;
+    for (int w = 0; w < JTP_RECORD_WORDS; w++) begin
+      record_data[w*JTP_AXI_W+:PayloadW] = record_data_i[w*JTP_AXI_W+:PayloadW];
+    end
+    record_data[JTP_AXI_W-1:0] |= record_data_i[JTP_AXI_W-1:0] & summary_mask;
+    for (int l = 0; l < Links; l++) begin
+      ring_row[l] = '0;
+      ring_row[l].status = ring_row_i[l].status;
+      ring_row[l].towers[0][PayloadW-1:0] = ring_row_i[l].towers[0][PayloadW-1:0];
+    end
+  end
+
+  // Accept queue head, held until taken. It is loaded expired when it is too old to read, and
+  // expires at a strobe as in the queue, so an entry taken unexpired is always within reach.
+  logic head_valid;
+  sch_jtp_accept_t head;
+  sch_jtp_accept_t loaded;
+  logic [JTP_XING_W-1:0] opened_age;
+
+  always_comb begin
+    loaded = entry_i;
+    loaded.evid = JTP_EVID_W'(entry_i.evid[PayloadW-1:0]);
+    loaded.bcid = JTP_BCID_W'(entry_i.bcid[PayloadW-1:0]);
+    loaded.crossing = crossing - JTP_XING_W'(age_i);
+    loaded.expired = entry_i.expired || JTP_XING_W'(age_i) >= ExpireAge - 1'b1;
+  end
+
+  assign opened_age = crossing + 1'b1 - head.crossing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid <= 1'b0;
+      head <= '0;
+    end else if (!head_valid || head_pop) begin
+      head_valid <= load_i;
+      head <= loaded;
+    end else begin
+      head.expired <= head.expired || expire_i || (strobe_i && opened_age >= ExpireAge);
+    end
+  end
+
+  // ring grants only answer requests
+  assign record_grant = record_grant_i && record_req.valid;
+
+  for (genvar l = 0; l < Links; l++) begin : g_grant
+    assign ring_grant[l] = ring_grant_i[l] && ring_req[l].valid;
+  end
+
+  sch_jtp_readout_dut_formal u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .strobe_i       (strobe_i),
+      .crossing_i     (crossing),
+      .head_valid_i   (head_valid),
+      .head_i         (head),
+      .head_pop_o     (head_pop),
+      .written_i      (written),
+      .record_req_o   (record_req),
+      .record_grant_i (record_grant),
+      .record_data_i  (record_data),
+      .ring_req_o     (ring_req),
+      .ring_grant_i   (ring_grant),
+      .ring_row_i     (ring_row),
+      .m_axis_tvalid_o(tvalid),
+      .m_axis_tready_i(tready_i),
+      .m_axis_tdata_o (tdata),
+      .m_axis_tlast_o (tlast),
+      .wr_valid_o     (wr_valid),
+      .wr_last_o      (wr_last),
+      .wr_data_o      (wr_data),
+      .wr_ptr_o       (wr_ptr),
+      .alloc_ptr_o    (alloc_ptr),
+      .commit_ptr_o   (commit_ptr),
+      .rd_ptr_o       (rd_ptr),
+      .frag_start_o   (frag_start),
+      .abort_o        (abort),
+      .read_valid_o   (read_valid),
+      .skid_full_o    (skid_full)
+  );
+
+  // stream beats, packets and takes
+  sch_jtp_header_t out_header;
+  logic handshake;
+  logic header_out;
+  logic hold_q;
+  logic last_q;
+  logic [JTP_AXI_W-1:0] data_q;
+  logic [JTP_WORDS_W-1:0] out_beat;
+  logic [JTP_WORDS_W-1:0] out_length;
+  logic [JTP_WORDS_W-1:0] expected_length;
+  logic [PtrW-1:0] sent;
+  logic [CountW-1:0] takes;
+  logic [CountW-1:0] packets;
+
+  assign out_header = tdata;
+  assign handshake = tvalid && tready_i;
+  assign header_out = handshake && out_beat == '0;
+  assign expected_length = (out_beat == '0) ? out_header.words : out_length;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      last_q <= 1'b0;
+      data_q <= '0;
+      out_beat <= '0;
+      out_length <= '0;
+      sent <= '0;
+      takes <= '0;
+      packets <= '0;
+    end else begin
+      hold_q <= tvalid && !tready_i;
+      last_q <= tlast;
+      data_q <= tdata;
+      if (handshake) begin
+        out_beat   <= tlast ? '0 : out_beat + 1'b1;
+        out_length <= expected_length;
+      end
+      sent <= sent + PtrW'(handshake);
+      takes <= takes + CountW'(head_pop);
+      packets <= packets + CountW'(header_out);
+    end
+  end
+
+  // One taken entry is followed to its packet, which must be the packet of the same rank.
+  logic take_tracking;
+  logic [CountW-1:0] tracked_take;
+  sch_jtp_accept_t tracked_entry;
+  logic tracked_header;
+
+  assign tracked_header = take_tracking && header_out && packets == tracked_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_tracking <= 1'b0;
+      tracked_take  <= '0;
+      tracked_entry <= '0;
+    end else if (!take_tracking && head_pop && track_take_i) begin
+      take_tracking <= 1'b1;
+      tracked_take  <= takes;
+      tracked_entry <= head;
+    end else if (tracked_header) begin
+      take_tracking <= 1'b0;
+    end
+  end
+
+  // One word written to the FIFO is followed to the stream, unless its fragment gives up its
+  // reads first. The stream sends words in FIFO address order, so it must leave as beat number
+  // wr_ptr, counted from reset with the pointer wrap.
+  logic word_tracking;
+  logic [PtrW-1:0] tracked_addr;
+  logic [JTP_AXI_W-1:0] tracked_data;
+  logic tracked_last;
+  logic tracked_sent;
+  logic write_dropped;
+  logic tracked_dropped;
+
+  assign write_dropped = abort && wr_ptr - frag_start < DepthWords;
+  assign tracked_dropped = abort && tracked_addr - frag_start < DepthWords;
+  assign tracked_sent = word_tracking && handshake && sent == tracked_addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_tracking <= 1'b0;
+      tracked_addr  <= '0;
+      tracked_data  <= '0;
+      tracked_last  <= 1'b0;
+    end else if (!word_tracking && wr_valid && !write_dropped && track_word_i) begin
+      word_tracking <= 1'b1;
+      tracked_addr  <= wr_ptr;
+      tracked_data  <= wr_data;
+      tracked_last  <= wr_last;
+    end else if (tracked_sent || tracked_dropped) begin
+      word_tracking <= 1'b0;
+    end
+  end
+
+  // AXI stream rules
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !hold_q || (tvalid && tdata == data_q && tlast == last_q));
+
+  // packets whole, with TLAST on the last word only
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !header_out || (out_header.marker == JTP_MARKER &&
+                   (32'(out_header.words) == 1 || 32'(out_header.words) == RecordOnlyWords ||
+                   32'(out_header.words) == TowerWords)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !handshake || tlast == (out_beat + 1'b1 == expected_length));
+
+  // packets in take order, one for every take
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !header_out || packets != takes);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !take_tracking || tracked_take - packets < takes - packets);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !tracked_header || (out_header.evid == tracked_entry.evid &&
+                   out_header.bcid == tracked_entry.bcid &&
+                   out_header.flags.accepts_lost == tracked_entry.accepts_lost &&
+                   out_header.flags.evid_jump == tracked_entry.evid_jump));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !tracked_header || (out_header.flags.expired ?
+                   32'(out_header.words) == 1 && !out_header.flags.towers :
+                   !tracked_entry.expired && out_header.flags.towers == tracked_entry.towers &&
+                   32'(out_header.words) == (tracked_entry.towers ? TowerWords : RecordOnlyWords)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !tracked_header || !tracked_entry.expired || out_header.flags.expired);
+
+  // each word sent once and in order
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !wr_valid || write_dropped || wr_ptr - sent < Span);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !word_tracking || tracked_addr - sent < Span);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !tracked_sent || (tdata == tracked_data && tlast == tracked_last));
+
+  // the FIFO and the skid never overrun
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_ptr - rd_ptr <= DepthWords);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !wr_valid || wr_ptr - rd_ptr < DepthWords);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_valid || !skid_full);
+
+  // reachability: an aborted fragment leaves as its expired header, a tower fragment is
+  // committed, and a record fragment's tracked last word leaves
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  tracked_header && out_header.flags.expired && !tracked_entry.expired);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  wr_valid && wr_last && 32'(PtrW'(wr_ptr + 1'b1 - frag_start)) == TowerWords);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  tracked_sent && tlast && 32'(out_length) == RecordOnlyWords);
+
+endmodule
