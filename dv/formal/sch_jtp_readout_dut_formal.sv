@@ -5,7 +5,8 @@ module sch_jtp_readout_dut_formal
     localparam sch_jtp_cfg_t Cfg   = JTP_FORMAL_READOUT_CFG,
     localparam int unsigned  Links = Cfg.links,
     localparam int unsigned  Depth = Cfg.out_fifo_depth,
-    localparam int unsigned  PtrW  = $clog2(Depth) + 1
+    localparam int unsigned  PtrW  = $clog2(Depth) + 1,
+    localparam int unsigned  LinkW = $clog2(Links)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,7 +36,17 @@ module sch_jtp_readout_dut_formal
     output logic [PtrW-1:0] frag_start_o,
     output logic abort_o,
     output logic read_valid_o,
-    output logic skid_full_o
+    output logic skid_full_o,
+    output logic [2:0] state_o,
+    output logic [JTP_WORDS_W-1:0] frag_words_o,
+    output logic frag_expired_o,
+    output logic frag_towers_o,
+    output logic [1:0] word_index_o,
+    output logic [LinkW-1:0] link_o,
+    output logic tower_arrives_o,
+    output logic [1:0] skid_count_o,
+    output logic [1:0] skid_wr_ptr_o,
+    output logic [1:0] skid_rd_ptr_o
 );
 
   sch_jtp_readout #(
@@ -63,16 +74,26 @@ module sch_jtp_readout_dut_formal
   );
 
   // internal state for the proof
-  assign wr_valid_o   = u_readout.wr_valid;
-  assign wr_last_o    = u_readout.wr_last;
-  assign wr_data_o    = u_readout.wr_data;
-  assign wr_ptr_o     = u_readout.wr_ptr;
-  assign alloc_ptr_o  = u_readout.alloc_ptr;
-  assign commit_ptr_o = u_readout.commit_ptr;
-  assign rd_ptr_o     = u_readout.rd_ptr;
-  assign frag_start_o = u_readout.frag_start;
-  assign abort_o      = u_readout.abort;
-  assign read_valid_o = u_readout.read_valid;
-  assign skid_full_o  = u_readout.skid_full;
+  assign wr_valid_o      = u_readout.wr_valid;
+  assign wr_last_o       = u_readout.wr_last;
+  assign wr_data_o       = u_readout.wr_data;
+  assign wr_ptr_o        = u_readout.wr_ptr;
+  assign alloc_ptr_o     = u_readout.alloc_ptr;
+  assign commit_ptr_o    = u_readout.commit_ptr;
+  assign rd_ptr_o        = u_readout.rd_ptr;
+  assign frag_start_o    = u_readout.frag_start;
+  assign abort_o         = u_readout.abort;
+  assign read_valid_o    = u_readout.read_valid;
+  assign skid_full_o     = u_readout.skid_full;
+  assign state_o         = u_readout.state;
+  assign frag_words_o    = u_readout.frag_words;
+  assign frag_expired_o  = u_readout.frag.expired;
+  assign frag_towers_o   = u_readout.frag.towers;
+  assign word_index_o    = u_readout.word_index;
+  assign link_o          = u_readout.link;
+  assign tower_arrives_o = u_readout.tower_arrives;
+  assign skid_count_o    = u_readout.u_skid.count;
+  assign skid_wr_ptr_o   = u_readout.u_skid.wr_ptr;
+  assign skid_rd_ptr_o   = u_readout.u_skid.rd_ptr;
 
 endmodule

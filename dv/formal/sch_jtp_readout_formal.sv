@@ -2,11 +2,14 @@ module sch_jtp_readout_formal
   import sch_jtp_pkg::*;
   import sch_jtp_formal_pkg::*;
 #(
-    localparam sch_jtp_cfg_t Cfg   = JTP_FORMAL_READOUT_CFG,
-    localparam int unsigned  Links = Cfg.links,
-    localparam int unsigned  Depth = Cfg.out_fifo_depth,
-    localparam int unsigned  PtrW  = $clog2(Depth) + 1,
-    localparam int unsigned  AgeW  = 10
+    parameter bit STREAM_CHECKS = 1'b1,
+    parameter bit LEMMAS = 1'b1,
+    localparam sch_jtp_cfg_t Cfg = JTP_FORMAL_READOUT_CFG,
+    localparam int unsigned Links = Cfg.links,
+    localparam int unsigned Depth = Cfg.out_fifo_depth,
+    localparam int unsigned PtrW = $clog2(Depth) + 1,
+    localparam int unsigned LinkW = $clog2(Links),
+    localparam int unsigned AgeW = 10
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -58,6 +61,16 @@ module sch_jtp_readout_formal
   logic abort;
   logic read_valid;
   logic skid_full;
+  logic [2:0] state;
+  logic [JTP_WORDS_W-1:0] frag_words;
+  logic frag_expired;
+  logic frag_towers;
+  logic [1:0] word_index;
+  logic [LinkW-1:0] link;
+  logic tower_arrives;
+  logic [1:0] skid_count;
+  logic [1:0] skid_wr_ptr;
+  logic [1:0] skid_rd_ptr;
 
   // The proof must start in reset, and only an initial value can say so.
   logic reset_seen = 1'b0;
@@ -168,7 +181,17 @@ module sch_jtp_readout_formal
       .frag_start_o   (frag_start),
       .abort_o        (abort),
       .read_valid_o   (read_valid),
-      .skid_full_o    (skid_full)
+      .skid_full_o    (skid_full),
+      .state_o        (state),
+      .frag_words_o   (frag_words),
+      .frag_expired_o (frag_expired),
+      .frag_towers_o  (frag_towers),
+      .word_index_o   (word_index),
+      .link_o         (link),
+      .tower_arrives_o(tower_arrives),
+      .skid_count_o   (skid_count),
+      .skid_wr_ptr_o  (skid_wr_ptr),
+      .skid_rd_ptr_o  (skid_rd_ptr)
   );
 
   // stream beats, packets and takes
@@ -271,44 +294,107 @@ module sch_jtp_readout_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !hold_q || (tvalid && tdata == data_q && tlast == last_q));
 
-  // packets whole, with TLAST on the last word only
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !header_out || (out_header.marker == JTP_MARKER &&
-                   (32'(out_header.words) == 1 || 32'(out_header.words) == RecordOnlyWords ||
-                   32'(out_header.words) == TowerWords)));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !handshake || tlast == (out_beat + 1'b1 == expected_length));
-
-  // packets in take order, one for every take
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !header_out || packets != takes);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !take_tracking || tracked_take - packets < takes - packets);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !tracked_header || (out_header.evid == tracked_entry.evid &&
-                   out_header.bcid == tracked_entry.bcid &&
-                   out_header.flags.accepts_lost == tracked_entry.accepts_lost &&
-                   out_header.flags.evid_jump == tracked_entry.evid_jump));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !tracked_header || (out_header.flags.expired ?
-                   32'(out_header.words) == 1 && !out_header.flags.towers :
-                   !tracked_entry.expired && out_header.flags.towers == tracked_entry.towers &&
-                   32'(out_header.words) == (tracked_entry.towers ? TowerWords : RecordOnlyWords)));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !tracked_header || !tracked_entry.expired || out_header.flags.expired);
-
-  // each word sent once and in order
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !wr_valid || write_dropped || wr_ptr - sent < Span);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !word_tracking || tracked_addr - sent < Span);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !tracked_sent || (tdata == tracked_data && tlast == tracked_last));
-
   // the FIFO and the skid never overrun
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_ptr - rd_ptr <= DepthWords);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !wr_valid || wr_ptr - rd_ptr < DepthWords);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !read_valid || !skid_full);
+
+  if (STREAM_CHECKS) begin : g_stream_checks
+    // packets whole, with TLAST on the last word only
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !header_out || (out_header.marker == JTP_MARKER &&
+                     (32'(out_header.words) == 1 || 32'(out_header.words) == RecordOnlyWords ||
+                     32'(out_header.words) == TowerWords)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !handshake || tlast == (out_beat + 1'b1 == expected_length));
+
+    // packets in take order, one for every take
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !header_out || packets != takes);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !take_tracking || tracked_take - packets < takes - packets);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !tracked_header || (out_header.evid == tracked_entry.evid &&
+                     out_header.bcid == tracked_entry.bcid &&
+                     out_header.flags.accepts_lost == tracked_entry.accepts_lost &&
+                     out_header.flags.evid_jump == tracked_entry.evid_jump));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !tracked_header || (out_header.flags.expired ?
+                     32'(out_header.words) == 1 && !out_header.flags.towers :
+                     !tracked_entry.expired && out_header.flags.towers == tracked_entry.towers &&
+                     32'(out_header.words) == (tracked_entry.towers ? TowerWords : RecordOnlyWords)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !tracked_header || !tracked_entry.expired || out_header.flags.expired);
+
+    // each word sent once and in order
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !wr_valid || write_dropped || wr_ptr - sent < Span);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !word_tracking || tracked_addr - sent < Span);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !tracked_sent || (tdata == tracked_data && tlast == tracked_last));
+  end
+
+  // Internal lemmas that make the allocation and skid checks inductive. The words still to be
+  // loaded for the fragment under way follow from the builder state.
+  if (LEMMAS) begin : g_lemmas
+    localparam logic [2:0] Idle = 3'd0;
+    localparam logic [2:0] Header = 3'd1;
+    localparam logic [2:0] Record = 3'd2;
+    localparam logic [2:0] Words = 3'd3;
+    localparam logic [2:0] Towers = 3'd4;
+
+    logic [PtrW-1:0] pending_loads;
+    logic [JTP_WORDS_W-1:0] frag_length;
+
+    always_comb begin
+      unique case (state)
+        Header:  pending_loads = PtrW'(frag_words);
+        Record:  pending_loads = PtrW'(frag_words) - 1'b1;
+        Words:   pending_loads = PtrW'(frag_words) - 1'b1 - PtrW'(word_index);
+        Towers:  pending_loads = PtrW'(Links) - PtrW'(link) + PtrW'(tower_arrives);
+        default: pending_loads = PtrW'(tower_arrives);
+      endcase
+    end
+
+    assign frag_length = frag_expired ? JTP_WORDS_W'(1) :
+        frag_towers ? JTP_WORDS_W'(TowerWords) : JTP_WORDS_W'(RecordOnlyWords);
+
+    // builder
+    assert property (@(posedge clk_i) disable iff (!rst_ni) state <= Towers);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     state == Idle || frag_words == frag_length);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !frag_expired || state == Idle || state == Header);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) state != Towers || frag_towers);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !tower_arrives || state == Idle || (state == Towers && link != '0));
+
+    // pointers
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     alloc_ptr - wr_ptr == PtrW'(wr_valid) + pending_loads);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_ptr - rd_ptr <= alloc_ptr - rd_ptr);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) commit_ptr - rd_ptr <= wr_ptr - rd_ptr);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     state == Idle || alloc_ptr - frag_start == PtrW'(frag_words));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     state == Idle || commit_ptr - rd_ptr <= frag_start - rd_ptr);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     state == Idle || frag_start - rd_ptr <= alloc_ptr - rd_ptr);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     state == Idle || !(wr_valid && wr_last) || wr_ptr + 1'b1 == frag_start);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     state == Idle || frag_start - rd_ptr <= wr_ptr - rd_ptr ||
+                     (wr_valid && wr_last && wr_ptr + 1'b1 == frag_start));
+
+    // skid
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     32'(skid_count) + 32'(read_valid) <= SkidDepth);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     32'(skid_wr_ptr) < SkidDepth && 32'(skid_rd_ptr) < SkidDepth);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     32'(skid_wr_ptr) == (32'(skid_rd_ptr) + 32'(skid_count)) % SkidDepth);
+  end
 
   // reachability: an aborted fragment leaves as its expired header, a tower fragment is
   // committed, and a record fragment's tracked last word leaves
