@@ -102,3 +102,106 @@ Top                       +2,216.9
 ========================  ==========
 
 No path needed a change of the RTL. The block has not been laid out.
+
+Formal proofs
+-------------
+
+``make formal`` proves three units of the jet trigger processor with
+SymbiYosys, after the readout engine's six proofs. Each unit is wrapped at a
+small size and driven by a harness with free inputs, which checks it against a
+shadow model or against words and entries that it follows through the unit.
+Every proof has a cover task whose cover points must all be reached, so that
+no proof passes because the checked case cannot occur. The harnesses are then
+run together in Verilator on random inputs with random resets
+(``sch_jtp_random_formal``, 200,000 cycles, seed 1), with the same assertions
+and the units' own concurrent assertions, and the run fails if any followed
+entry, word or packet was never checked.
+
+=============  ===========================  ==============================  ==========
+Unit           Size                         Proof                           Run time
+=============  ===========================  ==============================  ==========
+Top-K merge    list of 3, 4-bit keys,       k-induction, depth 4            MERGE
+               2 data bits
+Accept queue   16 entries, as built         k-induction, depth 2            QUEUE
+Readout        2 links, output FIFO of      allocation, FIFO, skid and      READOUT
+               16 words                     framing by k-induction, depth
+                                            DEPTHIND; order and data
+                                            bounded to 16 cycles
+=============  ===========================  ==============================  ==========
+
+Run times are the wall-clock times of all tasks of a proof in the last
+``make formal``, on a machine shared with other runs.
+
+Top-K merge
+~~~~~~~~~~~
+
+The harness keeps the set of keys offered since the last first group, with
+the data of each, two cycles behind the inputs to line up with the list. In
+every cycle the list must hold exactly the largest keys of that set, as many
+as the list holds, in falling order and each with its own data, and no other
+valid slot. This rules out loss, duplication and reordering. The sorter's keys
+contain the tower position, so they are unique within a crossing. The harness
+gives the merge the same guarantee by dropping any offered item whose key was
+already offered since the last first group, including earlier in the same
+group. This is the only constraint on the inputs. The cover point is a first
+group merged into a list that was full after more items than it holds.
+
+Accept queue
+~~~~~~~~~~~~
+
+Accepts reserve a place and are written a cycle later, as in the timing unit,
+and the head is popped only while it is valid. The expiry inputs (strobe,
+opened crossing, enable, started flag and last started crossing) are free. One
+written entry is followed until it is popped. The level, which counts reserved
+places, the full flag and the head valid flag must follow the counts of
+written and popped entries. The followed entry must stay queued until every
+older entry has left, and it must be at the head with all its fields on the
+pop that matches its position, so order is kept and each entry leaves exactly
+once. Its expired flag must equal the written flag in the cycle after the
+write, and once set it must stay set until the pop. The cover point is an
+entry written unexpired that expires while queued and is popped from a full
+queue.
+
+Readout
+~~~~~~~
+
+The whole readout is proved, with the behavioral model of its FIFO RAM and its
+skid FIFO, at two links and an output FIFO of 16 words. This is the smallest
+FIFO that holds two tower fragments, and smaller than any build, but the
+output side depends on the link count only through the fragment length. The
+harness supplies the accept queue head, held until it is taken, loaded expired
+when its crossing is 503 or more crossings old and expired at a strobe as in
+the queue, so that an entry taken unexpired is always within reach of the
+rings. It also supplies a crossing counter stepped by a free strobe, a last
+written crossing that follows it in order, ring grants that only answer
+requests and a free TREADY. Record and tower words carry four free payload
+bits each besides the summary's valid flag and inactive links, and their
+other bits are zero. The readout moves these words without reading them, and
+the full width doubled the time of each proof step.
+
+The checks are:
+
+* a word held under backpressure keeps TVALID, TDATA and TLAST;
+* every packet starts with a header with the marker and a length of 1, 5 or 7
+  words, and TLAST is high exactly on its last word;
+* the FIFO is never written over an unread word, the allocation never exceeds
+  16 words, and the skid never overflows;
+* packets leave in take order, one for every take, each with the event ID,
+  BCID and flags of its entry and the full length, or as a one-word expired
+  header when the entry expired before its reads ended;
+* a word written to the FIFO leaves as the stream beat of its FIFO position,
+  counted from reset, with its data and TLAST, unless its fragment gave up its
+  reads first, so every word leaves once and in order.
+
+The first three are proved for any number of cycles by k-induction. The
+harness gives every written word the number of words left to the end of its
+fragment and a header mark, and lemmas on these and on the builder, pointers,
+read stage and skid make the checks inductive. The last two are checked by
+bounded model checking to 16 cycles from reset, because each further cycle
+doubles the solver time. Within 16 cycles an aborted fragment leaves as its
+expired header (cycle 9), a tower fragment is committed (cycle 12) and a
+record fragment leaves whole (cycle 16). A tower fragment cannot leave whole
+before cycle 19, and the pointers do not wrap within the bound. Order and data
+beyond 16 cycles are covered by the Verilator run, in which the same checks
+see 8,502 followed packets (39 of them aborted), 13,686 followed words (474
+after a pointer wrap) and 620 takes refused for room.

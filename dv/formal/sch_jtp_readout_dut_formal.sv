@@ -44,9 +44,15 @@ module sch_jtp_readout_dut_formal
     output logic [1:0] word_index_o,
     output logic [LinkW-1:0] link_o,
     output logic tower_arrives_o,
+    output logic [LinkW-1:0] arrive_link_o,
     output logic [1:0] skid_count_o,
     output logic [1:0] skid_wr_ptr_o,
-    output logic [1:0] skid_rd_ptr_o
+    output logic [1:0] skid_rd_ptr_o,
+    output logic [2:0] skid_last_o,
+    output logic [2:0][JTP_AXI_W-1:0] skid_data_o,
+    output logic [Depth-1:0][JTP_AXI_W-1:0] mem_o,
+    output logic [JTP_AXI_W-1:0] read_data_o,
+    output logic [JTP_WORDS_W-1:0] words_left_o
 );
 
   sch_jtp_readout #(
@@ -95,5 +101,17 @@ module sch_jtp_readout_dut_formal
   assign skid_count_o    = u_readout.u_skid.count;
   assign skid_wr_ptr_o   = u_readout.u_skid.wr_ptr;
   assign skid_rd_ptr_o   = u_readout.u_skid.rd_ptr;
+  assign read_data_o     = u_readout.read_data;
+  assign arrive_link_o   = u_readout.arrive_link;
+  assign words_left_o    = u_readout.words_left;
+
+  for (genvar i = 0; i < 3; i++) begin : g_skid
+    assign skid_last_o[i] = u_readout.u_skid.mem[i].last;
+    assign skid_data_o[i] = u_readout.u_skid.mem[i].data;
+  end
+
+  for (genvar i = 0; i < Depth; i++) begin : g_word
+    assign mem_o[i] = u_readout.u_fifo_ram.g_flops.mem[i];
+  end
 
 endmodule

@@ -2,7 +2,7 @@ module sch_jtp_readout_formal
   import sch_jtp_pkg::*;
   import sch_jtp_formal_pkg::*;
 #(
-    parameter bit STREAM_CHECKS = 1'b1,
+    parameter bit ORDER_CHECKS = 1'b1,
     parameter bit LEMMAS = 1'b1,
     localparam sch_jtp_cfg_t Cfg = JTP_FORMAL_READOUT_CFG,
     localparam int unsigned Links = Cfg.links,
@@ -68,9 +68,15 @@ module sch_jtp_readout_formal
   logic [1:0] word_index;
   logic [LinkW-1:0] link;
   logic tower_arrives;
+  logic [LinkW-1:0] arrive_link;
   logic [1:0] skid_count;
   logic [1:0] skid_wr_ptr;
   logic [1:0] skid_rd_ptr;
+  logic [2:0] skid_last;
+  logic [2:0][JTP_AXI_W-1:0] skid_data;
+  logic [Depth-1:0][JTP_AXI_W-1:0] mem;
+  logic [JTP_AXI_W-1:0] read_data;
+  logic [JTP_WORDS_W-1:0] words_left;
 
   // The proof must start in reset, and only an initial value can say so.
   logic reset_seen = 1'b0;
@@ -189,9 +195,15 @@ module sch_jtp_readout_formal
       .word_index_o   (word_index),
       .link_o         (link),
       .tower_arrives_o(tower_arrives),
+      .arrive_link_o  (arrive_link),
       .skid_count_o   (skid_count),
       .skid_wr_ptr_o  (skid_wr_ptr),
-      .skid_rd_ptr_o  (skid_rd_ptr)
+      .skid_rd_ptr_o  (skid_rd_ptr),
+      .skid_last_o    (skid_last),
+      .skid_data_o    (skid_data),
+      .mem_o          (mem),
+      .read_data_o    (read_data),
+      .words_left_o   (words_left)
   );
 
   // stream beats, packets and takes
@@ -300,15 +312,15 @@ module sch_jtp_readout_formal
                    !wr_valid || wr_ptr - rd_ptr < DepthWords);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !read_valid || !skid_full);
 
-  if (STREAM_CHECKS) begin : g_stream_checks
-    // packets whole, with TLAST on the last word only
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !header_out || (out_header.marker == JTP_MARKER &&
-                     (32'(out_header.words) == 1 || 32'(out_header.words) == RecordOnlyWords ||
-                     32'(out_header.words) == TowerWords)));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !handshake || tlast == (out_beat + 1'b1 == expected_length));
+  // packets whole, with TLAST on the last word only
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !header_out || (out_header.marker == JTP_MARKER &&
+                   (32'(out_header.words) == 1 || 32'(out_header.words) == RecordOnlyWords ||
+                   32'(out_header.words) == TowerWords)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !handshake || tlast == (out_beat + 1'b1 == expected_length));
 
+  if (ORDER_CHECKS) begin : g_order_checks
     // packets in take order, one for every take
     assert property (@(posedge clk_i) disable iff (!rst_ni) !header_out || packets != takes);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -365,10 +377,17 @@ module sch_jtp_readout_formal
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      state == Idle || frag_words == frag_length);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     frag_words == '0 || frag_words == frag_length);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !frag_expired || state == Idle || state == Header);
     assert property (@(posedge clk_i) disable iff (!rst_ni) state != Towers || frag_towers);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !tower_arrives || state == Idle || (state == Towers && link != '0));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !tower_arrives || 32'(frag_words) == TowerWords);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !tower_arrives || (state == Idle ? arrive_link == LinkW'(Links - 1) :
+                     arrive_link + 1'b1 == link));
 
     // pointers
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -379,6 +398,9 @@ module sch_jtp_readout_formal
                      state == Idle || alloc_ptr - frag_start == PtrW'(frag_words));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      state == Idle || commit_ptr - rd_ptr <= frag_start - rd_ptr);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     state != Idle || commit_ptr == frag_start ||
+                     (commit_ptr == alloc_ptr && wr_ptr == alloc_ptr && !wr_valid));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      state == Idle || frag_start - rd_ptr <= alloc_ptr - rd_ptr);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -393,7 +415,161 @@ module sch_jtp_readout_formal
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      32'(skid_wr_ptr) < SkidDepth && 32'(skid_rd_ptr) < SkidDepth);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     32'(skid_wr_ptr) == (32'(skid_rd_ptr) + 32'(skid_count)) % SkidDepth);
+                     4'(skid_wr_ptr) == 4'(skid_rd_ptr) + 4'(skid_count) ||
+                     4'(skid_wr_ptr) + 4'(SkidDepth) == 4'(skid_rd_ptr) + 4'(skid_count));
+
+    // Every written word is given the number of words from it to the end of its fragment, and
+    // a mark when it is the header. The words from the read pointer to the write pointer must
+    // then form whole fragments up to the commit pointer.
+    localparam int unsigned AddrW = PtrW - 1;
+    localparam int unsigned LeftW = 3;
+
+    logic [Depth-1:0][LeftW-1:0] left_q;
+    logic [Depth-1:0] first_q;
+    logic [PtrW-1:0] write_end;
+    logic [PtrW-1:0] write_left;
+    sch_jtp_header_t write_header;
+
+    assign write_end = (wr_ptr - frag_start < DepthWords) ? alloc_ptr : frag_start;
+    assign write_left = write_end - wr_ptr;
+    assign write_header = wr_data;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_valid) begin
+        left_q[wr_ptr[AddrW-1:0]]  <= LeftW'(write_left);
+        first_q[wr_ptr[AddrW-1:0]] <= wr_ptr == frag_start;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_ptr - frag_start == PtrW'(frag_words));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     wr_ptr - frag_start <= PtrW'(frag_words) ||
+                     (wr_valid && wr_last && wr_ptr + 1'b1 == frag_start));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !wr_valid || (write_left != '0 && write_left <= PtrW'(TowerWords) &&
+                     wr_last == (write_left == PtrW'(1))));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !wr_valid || wr_ptr != frag_start || (write_header.marker == JTP_MARKER &&
+                     write_header.words == JTP_WORDS_W'(write_left) && (32'(write_left) == 1 ||
+                     32'(write_left) == RecordOnlyWords || 32'(write_left) == TowerWords)));
+
+    for (genvar o = 0; o < Depth; o++) begin : g_word
+      logic [PtrW-1:0] addr;
+      logic [PtrW-1:0] next;
+      logic written;
+      logic next_written;
+      logic committed;
+      sch_jtp_header_t header;
+
+      assign addr = rd_ptr + PtrW'(o);
+      assign next = addr + 1'b1;
+      assign written = PtrW'(o) < wr_ptr - rd_ptr;
+      assign next_written = PtrW'(o + 1) < wr_ptr - rd_ptr;
+      assign committed = PtrW'(o) < commit_ptr - rd_ptr;
+      assign header = mem[addr[AddrW-1:0]];
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !written || left_q[addr[AddrW-1:0]] != '0);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !written || !first_q[addr[AddrW-1:0]] ||
+                       32'(left_q[addr[AddrW-1:0]]) == 1 ||
+                       32'(left_q[addr[AddrW-1:0]]) == RecordOnlyWords ||
+                       32'(left_q[addr[AddrW-1:0]]) == TowerWords);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !written || !first_q[addr[AddrW-1:0]] || (header.marker == JTP_MARKER &&
+                       header.words == JTP_WORDS_W'(left_q[addr[AddrW-1:0]])));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !next_written || (left_q[addr[AddrW-1:0]] == LeftW'(1) ?
+                       first_q[next[AddrW-1:0]] : (!first_q[next[AddrW-1:0]] &&
+                       left_q[next[AddrW-1:0]] == left_q[addr[AddrW-1:0]] - 1'b1)));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !committed || PtrW'(o) + PtrW'(left_q[addr[AddrW-1:0]]) <=
+                       commit_ptr - rd_ptr);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !written || committed ||
+                       PtrW'(left_q[addr[AddrW-1:0]]) > wr_ptr - addr);
+    end
+
+    // the word after the last one written
+    logic [PtrW-1:0] last_written;
+
+    assign last_written = wr_ptr - 1'b1;
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     wr_ptr == rd_ptr || (left_q[last_written[AddrW-1:0]] == LeftW'(1) ?
+                     (wr_ptr == frag_start || wr_ptr == alloc_ptr) : (wr_ptr != frag_start &&
+                     PtrW'(left_q[last_written[AddrW-1:0]]) - 1'b1 == write_left)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     commit_ptr == rd_ptr || left_q[commit_ptr[AddrW-1:0]-1'b1] == LeftW'(1));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     commit_ptr == wr_ptr || first_q[commit_ptr[AddrW-1:0]]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     commit_ptr != wr_ptr || wr_ptr == frag_start || wr_ptr == alloc_ptr);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     wr_ptr == frag_start || wr_ptr - frag_start > DepthWords ||
+                     first_q[frag_start[AddrW-1:0]]);
+
+    // read stage and stream
+    logic [PtrW-1:0] read_addr;
+    sch_jtp_header_t read_header;
+    logic [JTP_WORDS_W-1:0] next_left;
+
+    assign read_addr = rd_ptr - 1'b1;
+    assign read_header = read_data;
+    assign next_left = !read_valid ? words_left : (words_left == '0) ?
+        read_header.words - 1'b1 : words_left - 1'b1;
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     sent + PtrW'(skid_count) + PtrW'(read_valid) == rd_ptr);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !read_valid || read_data == mem[read_addr[AddrW-1:0]]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !read_valid || (words_left == '0 ? (first_q[read_addr[AddrW-1:0]] &&
+                     read_header.marker == JTP_MARKER && (32'(read_header.words) == 1 ||
+                     32'(read_header.words) == RecordOnlyWords ||
+                     32'(read_header.words) == TowerWords) &&
+                     read_header.words == JTP_WORDS_W'(left_q[read_addr[AddrW-1:0]])) :
+                     (!first_q[read_addr[AddrW-1:0]] &&
+                     words_left == JTP_WORDS_W'(left_q[read_addr[AddrW-1:0]]))));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_ptr != commit_ptr || next_left == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rd_ptr == wr_ptr ? next_left == '0 : (next_left == '0 ?
+                     first_q[rd_ptr[AddrW-1:0]] : (!first_q[rd_ptr[AddrW-1:0]] &&
+                     next_left == JTP_WORDS_W'(left_q[rd_ptr[AddrW-1:0]]))));
+
+    // skid words, each with the words left in its packet, then the read side after them
+    logic [JTP_WORDS_W-1:0] after_skid;
+    logic [  SkidDepth-1:0] skid_ok;
+
+    always_comb begin
+      logic [JTP_WORDS_W-1:0] carry;
+      carry = (out_beat == '0) ? '0 : out_length - out_beat;
+      for (int j = 0; j < SkidDepth; j++) begin
+        sch_jtp_header_t entry_header;
+        logic [JTP_WORDS_W-1:0] entry_left;
+        logic [1:0] index;
+        index = skid_rd_ptr + 2'(j);
+        if (index >= 2'(SkidDepth) || index < skid_rd_ptr) begin
+          index = index - 2'(SkidDepth);
+        end
+        entry_header = skid_data[index];
+        entry_left = (carry == '0) ? entry_header.words : carry;
+        skid_ok[j] = 32'(j) >= 32'(skid_count) || (entry_left != '0 &&
+            skid_last[index] == (entry_left == JTP_WORDS_W'(1)) &&
+            (carry != '0 || (entry_header.marker == JTP_MARKER &&
+            (32'(entry_header.words) == 1 || 32'(entry_header.words) == RecordOnlyWords ||
+            32'(entry_header.words) == TowerWords))));
+        if (32'(j) < 32'(skid_count)) begin
+          carry = entry_left - 1'b1;
+        end
+      end
+      after_skid = carry;
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) &skid_ok);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) after_skid == words_left);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     out_beat == '0 || (out_beat < out_length && 32'(out_length) <= TowerWords));
   end
 
   // reachability: an aborted fragment leaves as its expired header, a tower fragment is
