@@ -117,17 +117,16 @@ run together in Verilator on random inputs with random resets
 and the units' own concurrent assertions, and the run fails if any followed
 entry, word or packet was never checked.
 
-=============  ===========================  ==============================  ==========
-Unit           Size                         Proof                           Run time
-=============  ===========================  ==============================  ==========
-Top-K merge    list of 3, 4-bit keys,       k-induction, depth 4            MERGE
+=============  ===========================  ===============================  ==========
+Unit           Size                         Proof                            Run time
+=============  ===========================  ===============================  ==========
+Top-K merge    list of 3, 4-bit keys,       k-induction, depth 4             MERGE
                2 data bits
-Accept queue   16 entries, as built         k-induction, depth 2            QUEUE
-Readout        2 links, output FIFO of      allocation, FIFO, skid and      READOUT
-               16 words                     framing by k-induction, depth
-                                            DEPTHIND; order and data
+Accept queue   16 entries, as built         k-induction, depth 2             QUEUE
+Readout        2 links, output FIFO of      k-induction, depth 2, except     READOUT
+               16 words                     the take order, which is
                                             bounded to 16 cycles
-=============  ===========================  ==============================  ==========
+=============  ===========================  ===============================  ==========
 
 Run times are the wall-clock times of all tasks of a proof in the last
 ``make formal``, on a machine shared with other runs.
@@ -186,22 +185,22 @@ The checks are:
   words, and TLAST is high exactly on its last word;
 * the FIFO is never written over an unread word, the allocation never exceeds
   16 words, and the skid never overflows;
-* packets leave in take order, one for every take, each with the event ID,
-  BCID and flags of its entry and the full length, or as a one-word expired
-  header when the entry expired before its reads ended;
 * a word written to the FIFO leaves as the stream beat of its FIFO position,
   counted from reset, with its data and TLAST, unless its fragment gave up its
-  reads first, so every word leaves once and in order.
+  reads first, so every word leaves once and in order;
+* packets leave in take order, one for every take, each with the event ID,
+  BCID and flags of its entry and the full length, or as a one-word expired
+  header when the entry expired before its reads ended.
 
-The first three are proved for any number of cycles by k-induction. The
-harness gives every written word the number of words left to the end of its
-fragment and a header mark, and lemmas on these and on the builder, pointers,
-read stage and skid make the checks inductive. The last two are checked by
-bounded model checking to 16 cycles from reset, because each further cycle
+The first four are proved for any number of cycles by k-induction. The harness
+gives every written word the number of words left to the end of its fragment
+and a header mark, and lemmas on these and on the builder, the pointers, the
+read stage and the skid make the checks inductive. The take order is checked
+by bounded model checking to 16 cycles from reset, because each further cycle
 doubles the solver time. Within 16 cycles an aborted fragment leaves as its
 expired header (cycle 9), a tower fragment is committed (cycle 12) and a
-record fragment leaves whole (cycle 16). A tower fragment cannot leave whole
-before cycle 19, and the pointers do not wrap within the bound. Order and data
-beyond 16 cycles are covered by the Verilator run, in which the same checks
-see 8,502 followed packets (39 of them aborted), 13,686 followed words (474
-after a pointer wrap) and 620 takes refused for room.
+record fragment leaves whole (cycle 16), but a tower fragment cannot leave
+whole before cycle 19. The take order beyond 16 cycles is covered by the
+Verilator run, in which the same checks see 8,502 followed packets (39 of
+them aborted), 13,686 followed words (474 after a pointer wrap) and 620 takes
+refused for room.

@@ -4,8 +4,8 @@ bmc
 cover
 
 [options]
-# The allocation, skid and framing checks are proved by induction. The order and data checks are
-# bounded to 16 cycles from reset, because each further cycle doubles the solver time.
+# Every check but the take order is proved by induction. The take order checks are bounded to 16
+# cycles from reset (bmc task), because each further cycle doubles the solver time.
 timeout 600
 prove: mode prove
 prove: depth 2

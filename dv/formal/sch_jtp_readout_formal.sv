@@ -320,6 +320,14 @@ module sch_jtp_readout_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !handshake || tlast == (out_beat + 1'b1 == expected_length));
 
+  // each word sent once and in order
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !wr_valid || write_dropped || wr_ptr - sent < Span);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !word_tracking || tracked_addr - sent < Span);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !tracked_sent || (tdata == tracked_data && tlast == tracked_last));
+
   if (ORDER_CHECKS) begin : g_order_checks
     // packets in take order, one for every take
     assert property (@(posedge clk_i) disable iff (!rst_ni) !header_out || packets != takes);
@@ -337,18 +345,10 @@ module sch_jtp_readout_formal
                      32'(out_header.words) == (tracked_entry.towers ? TowerWords : RecordOnlyWords)));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !tracked_header || !tracked_entry.expired || out_header.flags.expired);
-
-    // each word sent once and in order
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !wr_valid || write_dropped || wr_ptr - sent < Span);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !word_tracking || tracked_addr - sent < Span);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !tracked_sent || (tdata == tracked_data && tlast == tracked_last));
   end
 
-  // Internal lemmas that make the allocation and skid checks inductive. The words still to be
-  // loaded for the fragment under way follow from the builder state.
+  // Internal lemmas that make the checks above inductive. The words still to be loaded for the
+  // fragment under way follow from the builder state.
   if (LEMMAS) begin : g_lemmas
     localparam logic [2:0] Idle = 3'd0;
     localparam logic [2:0] Header = 3'd1;
@@ -567,6 +567,45 @@ module sch_jtp_readout_formal
     end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) &skid_ok);
+
+    // the followed word, in the FIFO, the read stage or the skid
+    logic [PtrW-1:0] tracked_ahead;
+    logic tracked_stored;
+    logic tracked_reading;
+    logic read_last;
+
+    assign tracked_ahead = tracked_addr - sent;
+    assign tracked_stored = tracked_addr - rd_ptr < wr_ptr - rd_ptr;
+    assign tracked_reading = read_valid && tracked_addr == read_addr;
+    assign read_last = (words_left == '0) ? read_header.words == JTP_WORDS_W'(1) :
+        words_left == JTP_WORDS_W'(1);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !word_tracking || tracked_stored ||
+                     tracked_ahead < PtrW'(skid_count) + PtrW'(read_valid));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !word_tracking || !tracked_stored ||
+                     (mem[tracked_addr[AddrW-1:0]] == tracked_data &&
+                     (left_q[tracked_addr[AddrW-1:0]] == LeftW'(1)) == tracked_last));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !word_tracking || !tracked_reading ||
+                     (read_data == tracked_data && read_last == tracked_last));
+
+    for (genvar j = 0; j < SkidDepth; j++) begin : g_skid_word
+      logic [1:0] index;
+
+      always_comb begin
+        index = skid_rd_ptr + 2'(j);
+        if (index >= 2'(SkidDepth) || index < skid_rd_ptr) begin
+          index = index - 2'(SkidDepth);
+        end
+      end
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !word_tracking || tracked_ahead != PtrW'(j) ||
+                       32'(j) >= 32'(skid_count) ||
+                       (skid_data[index] == tracked_data && skid_last[index] == tracked_last));
+    end
     assert property (@(posedge clk_i) disable iff (!rst_ni) after_skid == words_left);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      out_beat == '0 || (out_beat < out_length && 32'(out_length) <= TowerWords));

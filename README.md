@@ -213,6 +213,7 @@ Details are in `doc/jtp/performance.rst`.
 | Setup slack at 320 MHz, slow corner, default build, before placement | 0 or more | +1,584.7 ps as synthesized, +1,755.3 ps after buffering, before the review changes of the readout, timing, register and link ingress units | `make jtp-synth` |
 | Cells, flops, macros and area, default build | | 207,028 cells, 26,425 flops, 38 macros, 83,610 um^2 | `make jtp-synth` |
 | Records and fragments against the model | bit-exact | bit-exact in every top-level test, at 16/6, 8/4, 16/8, 8/8, 16/4, 10/5, 12/7 and 14/5 links/top-K | `make test` |
+| Formal proofs (top-K merge, accept queue, readout) | proved | merge and accept queue by unbounded induction, readout by induction except the take order, which is bounded to 16 cycles | `make formal` |
 | Mutants caught | 30, at most 2 waived | 29 killed, 1 waived (a row that did not build was replaced) | `make mutants` |
 
 ## Known issues
