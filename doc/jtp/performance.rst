@@ -120,16 +120,18 @@ entry, word or packet was never checked.
 =============  ===========================  ===============================  ==========
 Unit           Size                         Proof                            Run time
 =============  ===========================  ===============================  ==========
-Top-K merge    list of 3, 4-bit keys,       k-induction, depth 4             MERGE
+Top-K merge    list of 3, 4-bit keys,       k-induction, depth 4             21 s
                2 data bits
-Accept queue   16 entries, as built         k-induction, depth 2             QUEUE
-Readout        2 links, output FIFO of      k-induction, depth 2, except     READOUT
+Accept queue   16 entries, as built         k-induction, depth 2             13 s
+Readout        2 links, output FIFO of      k-induction, depth 2, except     198 s
                16 words                     the take order, which is
                                             bounded to 16 cycles
 =============  ===========================  ===============================  ==========
 
-Run times are the wall-clock times of all tasks of a proof in the last
-``make formal``, on a machine shared with other runs.
+The tasks of a proof run side by side, and its run time is that of its
+slowest task in the last ``make formal``, on a machine shared with other runs.
+The whole target, with the readout engine's proofs and both Verilator runs,
+took 11 minutes.
 
 Top-K merge
 ~~~~~~~~~~~
@@ -174,9 +176,10 @@ the queue, so that an entry taken unexpired is always within reach of the
 rings. It also supplies a crossing counter stepped by a free strobe, a last
 written crossing that follows it in order, ring grants that only answer
 requests and a free TREADY. Record and tower words carry four free payload
-bits each besides the summary's valid flag and inactive links, and their
-other bits are zero. The readout moves these words without reading them, and
-the full width doubled the time of each proof step.
+bits each besides the summary's valid flag and inactive links, event IDs and
+BCIDs carry four free bits, and the other bits are zero. The readout moves
+these fields without reading them, and the full width doubled the time of
+each proof step.
 
 The checks are:
 
