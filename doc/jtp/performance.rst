@@ -201,9 +201,10 @@ and a header mark, and lemmas on these and on the builder, the pointers, the
 read stage and the skid make the checks inductive. The take order is checked
 by bounded model checking to 16 cycles from reset, because each further cycle
 doubles the solver time. Within 16 cycles an aborted fragment leaves as its
-expired header (cycle 9), a tower fragment is committed (cycle 12) and a
-record fragment leaves whole (cycle 16), but a tower fragment cannot leave
-whole before cycle 19. The take order beyond 16 cycles is covered by the
+expired header (cycle 9) and a tower fragment is committed (cycle 12). The
+last word of a record fragment leaves in cycle 16 at the earliest and that of
+a tower fragment in cycle 19, so the bound sees the headers of such packets
+but not their ends. The take order beyond 16 cycles is covered by the
 Verilator run, in which the same checks see 8,502 followed packets (39 of
 them aborted), 13,686 followed words (474 after a pointer wrap) and 620 takes
 refused for room.
