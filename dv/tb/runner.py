@@ -18,6 +18,9 @@ SIM_ROOT = ROOT / "build" / "sim"
 COVERAGE_ROOT = ROOT / "build" / "coverage"
 COVER_POINTS = ROOT / "dv" / "coverage"
 COVERAGE_WAIVERS = COVER_POINTS / "waivers.vlt"
+JTP_COVERAGE_ROOT = COVERAGE_ROOT / "jtp"
+JTP_COVER_POINTS = COVER_POINTS / "jtp"
+JTP_COVERAGE_WAIVERS = JTP_COVER_POINTS / "waivers.vlt"
 PYTHON_PATH = [ROOT / "dv" / "tests", ROOT / "dv"]
 JTP_PYTHON_PATH = [ROOT / "dv" / "jtp" / "tests", ROOT / "dv"]
 
@@ -89,13 +92,18 @@ def run(
     if not sources:
         raise ValueError("no sources to build")
 
-    # Coverage is measured for the readout engine, so builds of the jet trigger processor count
-    # none. The cover points import sch_pkg, so builds without it get none either.
-    coverage = COVERAGE and not any(source.name == "sch_jtp_pkg.sv" for source in sources)
+    # Each block keeps its own cover points, waivers and data folder, and a build takes the jet
+    # trigger processor's whenever it holds sch_jtp_pkg. The readout engine's cover points import
+    # sch_pkg, so its builds without that package get none.
+    jtp = any(source.name == "sch_jtp_pkg.sv" for source in sources)
+    coverage_root = JTP_COVERAGE_ROOT if jtp else COVERAGE_ROOT
+    coverage_waivers = JTP_COVERAGE_WAIVERS if jtp else COVERAGE_WAIVERS
     build_args = list(BUILD_ARGS)
-    if coverage:
+    if COVERAGE:
         build_args += COVERAGE_ARGS
-        if any(source.name == "sch_pkg.sv" for source in sources):
+        if jtp:
+            sources += sorted(JTP_COVER_POINTS.glob("*.sv"))
+        elif any(source.name == "sch_pkg.sv" for source in sources):
             sources += sorted(COVER_POINTS.glob("*.sv"))
 
     settings = {
@@ -111,8 +119,8 @@ def run(
 
     simulator = cocotb_runner.get_runner("verilator")
     control_files = [cocotb_runner.VerilatorControlFile(WAIVERS)]
-    if coverage:
-        control_files.append(cocotb_runner.VerilatorControlFile(COVERAGE_WAIVERS))
+    if COVERAGE:
+        control_files.append(cocotb_runner.VerilatorControlFile(coverage_waivers))
     if ports_only:
         simulator = PortsOnlyVerilator()
         control_files.append(cocotb_runner.VerilatorControlFile(build_dir / "public.vlt"))
@@ -147,9 +155,9 @@ def run(
         python_path.append(os.environ["PYTHONPATH"])
 
     plusargs = list(plusargs or [])
-    if coverage:
-        COVERAGE_ROOT.mkdir(parents=True, exist_ok=True)
-        plusargs.append(f"+verilator+coverage+file+{COVERAGE_ROOT / build_dir.name}-{run_dir.name}.dat")
+    if COVERAGE:
+        coverage_root.mkdir(parents=True, exist_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage_root / build_dir.name}-{run_dir.name}.dat")
 
     results = simulator.test(
         test_module=test_module,
