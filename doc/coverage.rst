@@ -1,32 +1,53 @@
 Coverage
 ========
 
-Code coverage is collected by Verilator in the same run of the test suite
-that checks the design, and the figures are those that ``verilator_coverage``
-reports for the merged data. ``make ci`` runs the suite once in this way, so
-no test is run a second time for coverage.
+Code coverage of the readout engine and of the jet trigger processor is
+collected by Verilator in the same run of the test suite that checks the
+design, and the figures are those that ``verilator_coverage`` reports for the
+merged data. ``make ci`` runs the suite once in this way, so no test is run a
+second time for coverage. Each block has its own cover points, waivers, data
+and figures.
 
 Collection
 ----------
 
-``make test COVERAGE=1`` runs every test in ``dv/tests``. The test runner
-then builds each simulation with ``--coverage-line`` and ``--coverage-user``,
-adds the cover points of ``dv/coverage`` to every build that contains
-``sch_pkg`` and passes the waiver file ``dv/coverage/waivers.vlt`` to
-Verilator. Each simulation run writes its own data file into
-``build/coverage``, which is emptied when the run starts. Coverage builds
-get their own build folders, so they never replace the builds of a plain
+``make test COVERAGE=1`` runs every test in ``dv/tests`` and
+``dv/jtp/tests``. The test runner then builds each simulation with
+``--coverage-line`` and ``--coverage-user`` and adds the checker modules and
+the waiver file of the block that the build belongs to. A build that contains
+``sch_jtp_pkg`` belongs to the jet trigger processor, and any other build to
+the readout engine. The readout engine's checker modules import ``sch_pkg``,
+so they are added only to builds that contain it.
+
+=======================  ========================  ===============================  ======================
+Block                    Checker modules           Waiver file                      Data files
+=======================  ========================  ===============================  ======================
+Readout engine           ``dv/coverage/*.sv``      ``dv/coverage/waivers.vlt``      ``build/coverage``
+Jet trigger processor    ``dv/coverage/jtp/*.sv``  ``dv/coverage/jtp/waivers.vlt``  ``build/coverage/jtp``
+=======================  ========================  ===============================  ======================
+
+Each simulation run writes its own data file into the folder of its block,
+and ``build/coverage`` is emptied when the run starts. Coverage builds get
+their own build folders, so they never replace the builds of a plain
 ``make test``.
 
-``make coverage`` runs no test. It merges the data files with
-``verilator_coverage`` into ``build/coverage/report/merged.dat``, writes an
-lcov file (``coverage.info``) and sources annotated with every point
-(``annotated/``), and prints Verilator's summary and the hits of every cover
-point. The target fails in any of these cases:
+``make coverage`` runs no test. For each block it merges the data files with
+``verilator_coverage`` into ``build/coverage/report/rod`` or
+``build/coverage/report/jtp`` (``merged.dat``, an lcov file
+``coverage.info`` and sources annotated with every point in
+``annotated/``). It prints Verilator's summary, the line and branch points of
+every RTL file, the hits of every cover point and a table of both blocks. A
+block's figures count the RTL points of its own builds. For the readout
+engine these are the files of ``rtl/``, and for the jet trigger processor the
+files of ``rtl/jtp/`` and the shared wrappers that it instantiates
+(``sch_ram_1p``, ``sch_ram_1r1w``, ``sch_fifo`` and ``sch_reset_sync``). The
+target fails when, for either block:
 
-* there is no data file, or the data holds no line, branch or cover point;
+* there is no data file, or the data holds no line or branch point;
 * the line or the branch figure is below 90%;
-* a cover point has no hit and no waiver;
+* a cover point of a checker module is missing from the data, or has no hit
+  and no waiver;
+* the figures counted from the merged data differ from Verilator's summary;
 * a line waiver no longer sits on the source text that it names.
 
 Measures
@@ -34,7 +55,9 @@ Measures
 
 The figures are Verilator's own. Verilator keeps one set of points for each
 hierarchy path of each module variant, and the instances of a generate loop
-share one set (``g_link[*].u_ingress``). A unit that is simulated in its own
+share one set (``g_link[*].u_ingress``). The link ingress of the jet trigger
+processor takes its link number as a parameter, so each of its instances is a
+variant with a set of its own. A unit that is simulated in its own
 testbench and at the top level therefore has a set of points for each, and
 the two sets count apart. Points of the same path are summed over
 all runs. Line points are placed on every statement block, on the arms of
@@ -43,31 +66,43 @@ arms of the other ``if`` statements and of every ``?:``, in continuous
 assignments as well. A continuous assignment without ``?:`` carries no point.
 Toggle, expression and FSM coverage are not measured.
 
-Only the RTL is counted. The testbench wrappers of ``dv/tb`` and the checker
-modules of ``dv/coverage`` are switched off by waivers. A waiver of Verilator
+Only the RTL is counted. The testbench wrappers of ``dv/tb`` and
+``dv/jtp/tb`` and the checker modules of ``dv/coverage`` are switched off by
+waivers. A waiver of Verilator
 removes line and branch points but leaves cover properties in place, so the
 cover points of the checker modules are still counted.
 
 Results
 -------
 
-The figures below were measured in one ``bash .ci/run`` of the released
-design, whose ``make ci`` runs ``make test COVERAGE=1`` and then
+=======================  ======================  ======================  ===================
+Block                    Line points             Branch points           Cover points
+=======================  ======================  ======================  ===================
+Readout engine           1,480 of 1,482 (99.9%)  2,393 of 2,402 (99.6%)  34 of 35, 1 waived
+Jet trigger processor    1,312 of 1,316 (99.7%)  1,829 of 1,872 (97.7%)  47 of 47
+Target                   90%                     90%                     every point
+=======================  ======================  ======================  ===================
+
+The readout engine's figures were measured in one ``bash .ci/run`` of the
+released design, whose ``make ci`` runs ``make test COVERAGE=1`` and then
 ``make coverage``. The suite gave 354 passed tests and 2 expected failures in
-130 simulation runs.
+130 simulation runs. They were not measured again after the jet trigger
+processor joined the collection. The readout engine's builds are collected as
+before, and the new report gives the same figures as the former one on the
+data of three of its tests. The jet trigger processor's figures were measured
+with ``dv/jtp/tests`` run alone with coverage on three workers, followed by
+``make coverage``. That run gave 206 passed tests in 148 simulation runs and
+took 43 minutes.
 
-=============================  =======  =======  ======  ======
-Measure                        Covered    Total   Share  Target
-=============================  =======  =======  ======  ======
-Line points                      1,480    1,482   99.9%     90%
-Branch points                    2,393    2,402   99.6%     90%
-Cover points                        34       35     97%    100%
-=============================  =======  =======  ======  ======
+Verilator also prints a user figure for each block. It counts each cover
+point once for every hierarchy path that holds it, and a path can have no hit
+of its own for a point that was hit on another path. The target applies to the
+cover points summed over their paths.
 
-Verilator also prints a user figure of 64 of 69 (92.8%). It counts each cover
-point once for every hierarchy path that holds it, and five paths of cover
-points that were hit elsewhere have no hit of their own. The target applies
-to the cover points summed over their paths.
+Readout engine
+~~~~~~~~~~~~~~
+
+Verilator's user figure is 64 of 69 (92.8%).
 
 The seven branch points that were not reached are listed below. Each is
 reached on another hierarchy path or is checker logic.
@@ -87,42 +122,77 @@ reached on another hierarchy path or is checker logic.
   younger or later link picked, which would be a design fault. It is
   assertion support logic.
 
+Jet trigger processor
+~~~~~~~~~~~~~~~~~~~~~
+
+Verilator's user figure is 89 of 94 (94.7%). The figures count the shared
+wrappers as the jet trigger processor's builds use them. The files of
+``rtl/jtp`` alone give 1,291 of 1,295 line points and 1,735 of 1,778 branch
+points (97.6%).
+
+The four line points and 43 branch points that were not reached are listed
+below.
+
+* In ``sch_jtp_link_ingress.sv`` the arm of the saturating increment that
+  holds a run counter at 65,535 is reached on none of the 17 paths (16 link
+  variants at the top level and the unit testbench), because no test runs
+  that many crossings. This accounts for 17 points.
+* In ``sch_jtp_link_ingress.sv`` the arm that takes a rejoin count of zero as
+  one is reached in the unit testbench but on none of the 16 top-level paths.
+* In ``sch_jtp_merge.sv`` the arms for a slot four or more places below a list
+  item cannot be taken when K is 4, because the list then has four slots.
+  This accounts for eight branch points and the four line points, on the jet
+  and cluster lists of the K = 4 builds.
+* In ``sch_jtp_window.sv`` the first arm of ``beats`` shows no hit on either
+  path, although the loops call it for every neighbour in an earlier column.
+  Verilator evaluates the inlined function with constant offsets, and the
+  point of that arm is not counted.
+
 Waivers
 -------
 
-Every waiver is a ``coverage_off`` line of ``dv/coverage/waivers.vlt`` with
-its reason in a comment above it. A waiver given by line number carries the
-text of that line in a trailing comment, and ``make coverage`` fails when the
-text is no longer on that line, so a moved waiver cannot hide another
-statement.
+Every waiver is a ``coverage_off`` line of the block's waiver file with its
+reason in a comment above it. A waiver given by line number carries the text
+of that line in a trailing comment, and ``make coverage`` fails when the text
+is no longer on that line, so a moved waiver cannot hide another statement.
 
-==================  ==============================  ==============================================================
-File                Item                            Reason
-==================  ==============================  ==============================================================
-``dv/tb/*``         every line                      testbench wrappers, not RTL
-``dv/coverage/*``   every line                      checker modules of the cover points, not RTL
-``sch_pkg.sv``      the six size functions          evaluated only during elaboration, with build parameters
-``sch_regs.sv``     default item of the APB state   the state takes only the three values of ``apb_state_e``
-``sch_regs.sv``     default item of the link write  only writable link words are written, and each has its own item
-``sch_feeder.sv``   default item of the pending     the state takes only the three values of ``pend_state_e``
-                    state
-==================  ==============================  ==============================================================
+=================================  ==============================  ==============================================================
+File                               Item                            Reason
+=================================  ==============================  ==============================================================
+``dv/tb/*``, ``dv/jtp/tb/*``       every line                      testbench wrappers, not RTL
+``dv/coverage/*``                  every line                      checker modules of the cover points, not RTL
+``sch_pkg.sv``                     the six size functions          evaluated only during elaboration, with build parameters
+``sch_regs.sv``                    default item of the APB state   the state takes only the three values of ``apb_state_e``
+``sch_regs.sv``                    default item of the link write  only writable link words are written, and each has its own item
+``sch_feeder.sv``                  default item of the pending     the state takes only the three values of ``pend_state_e``
+                                   state
+``jtp/sch_jtp_pkg.sv``             the four size functions         called by no logic
+``jtp/sch_jtp_readout.sv``         default item of the build       the state takes only the five values of ``build_state_e``
+                                   state
+``jtp/sch_jtp_regs.sv``            the two default items of the    a bank word without an item is unmapped, so its write ends in
+                                   bank write                      PSLVERR and never reaches the bank
+=================================  ==============================  ==============================================================
 
 A cover point cannot be switched off by a Verilator waiver. A cover point
-that may stay at zero hits is named with its reason in
-``WAIVED_COVER_POINTS`` of ``dv/coverage/report.py``. None is waived.
+that may stay at zero hits is named with its reason in the entry of its block
+in ``BLOCKS`` of ``dv/coverage/report.py``. Only ``window_at_oldest_row`` of
+the readout engine is waived.
 
 Cover points
 ------------
 
 The cover points are concurrent ``cover property`` statements in small
 checker modules that ``bind`` places into the units, so no RTL file changes.
-Each marks a case that the tests must reach, taken from the error table and
-the table of requests that meet in ``doc/interface.rst``, from
-``doc/design_review.rst``, and from the corner cases of the block (accepts on
-adjacent crossings, a window at the oldest ring row, negative and near-zero
-amplitudes, full-scale samples). Hits are summed over all instances and all
-runs.
+Each marks a case that the tests must reach. Hits are summed over all
+instances and all runs.
+
+Readout engine
+~~~~~~~~~~~~~~
+
+The cases are taken from the error table and the table of requests that meet
+in ``doc/interface.rst``, from ``doc/design_review.rst``, and from the corner
+cases of the block (accepts on adjacent crossings, a window at the oldest
+ring row, negative and near-zero amplitudes, full-scale samples).
 
 ==============================  =====================  ================================================================  =========
 Cover point                     Unit                   Case                                                                   Hits
@@ -170,3 +240,69 @@ one is waived in ``dv/coverage/report.py`` and listed in
 of joining at an accept when that rule was dropped. Quarantine on the stuck limit, the window copied
 from the oldest row, the counter clear that meets an increment and the sticky
 bit set in the cycle of its clear were hit once each.
+
+Jet trigger processor
+~~~~~~~~~~~~~~~~~~~~~
+
+The cases are taken from the error table and the table of requests that meet
+in ``doc/jtp/interface.rst``, from ``doc/jtp/design_review.rst``, and from
+the limits of the processing path (more than K objects, a multiplicity at its
+largest value of 7, a total at full scale). The checker of the link ingress
+is connected to its ports and to its row, health and ring port signals only.
+
+==============================  ========================  ==================================================================  =========
+Cover point                     Unit                      Case                                                                     Hits
+==============================  ========================  ==================================================================  =========
+accept_with_strobe              ``sch_jtp_timing``        an accept in the cycle of a strobe                                      1,587
+accept_dropped_on_full_queue    ``sch_jtp_timing``        an accept dropped on a full queue                                         264
+two_accepts_one_crossing        ``sch_jtp_timing``        an accept for the crossing of the accept before it                        174
+accept_expired_on_admission     ``sch_jtp_timing``        an accept queued already expired                                          358
+event_id_jump                   ``sch_jtp_timing``        a queued accept whose event ID differs from the announced one             438
+strobe_after_strobe             ``sch_jtp_timing``        a strobe in the cycle after a taken strobe                                376
+irregular_strobe                ``sch_jtp_timing``        an irregular strobe                                                    35,014
+cut_crossing                    ``sch_jtp_timing``        a started crossing cut by an early strobe                              34,666
+invalid_record_closed           ``sch_jtp_timing``        a crossing closed with an invalid record                               34,792
+swap_during_traffic             ``sch_jtp_timing``        a swap at the named BCID with accepts in the queue                         63
+disable_with_queued_accepts     ``sch_jtp_timing``        the global enable clear with accepts in the queue                         345
+accept_queue_full               ``sch_jtp_accept_queue``  the accept queue full while enabled                                     7,607
+head_expires_in_queue           ``sch_jtp_accept_queue``  the head entry expiring while it waits                                     33
+second_frame_in_crossing        ``sch_jtp_link_ingress``  a row closed after a second frame                                       3,883
+missing_row_meets_frame         ``sch_jtp_link_ingress``  a missing row closed in the cycle of a frame                              563
+bcid_mismatch_row               ``sch_jtp_link_ingress``  a row closed BCID-mismatched                                           10,904
+frame_error_row                 ``sch_jtp_link_ingress``  a row closed with a frame error                                        10,735
+read_from_write_buffer          ``sch_jtp_link_ingress``  a processing read served from the write register                       45,978
+quarantine_on_score             ``sch_jtp_link_ingress``  quarantine on the error score                                           1,456
+quarantine_on_stuck             ``sch_jtp_link_ingress``  quarantine on the stuck limit                                               3
+quarantine_forced               ``sch_jtp_link_ingress``  quarantine forced by software                                             166
+rejoin_after_quarantine         ``sch_jtp_link_ingress``  a quarantined link rejoining                                            1,495
+score_quarantine_meets_rejoin   ``sch_jtp_link_ingress``  a score quarantine and a rejoin at one strobe                               1
+delay_write_at_close            ``sch_jtp_link_ingress``  a delay write in the cycle of a close                                      17
+readout_read_waits              ``sch_jtp_link_ingress``  a readout read waiting for the ring port                               17,967
+saturated_tower                 ``sch_jtp_tower_prep``    a tower kept at full scale                                             43,522
+link_zeroed                     ``sch_jtp_tower_prep``    a crossing with a zeroed link                                          67,117
+jet_overflow                    ``sch_jtp_sorter``        more than K jets                                                        2,960
+cluster_overflow                ``sch_jtp_sorter``        more than K clusters                                                   10,188
+jet_multiplicity_at_seven       ``sch_jtp_sorter``        a jet multiplicity at 7                                                 1,908
+cluster_multiplicity_at_seven   ``sch_jtp_sorter``        a cluster multiplicity at 7                                             4,166
+total_saturated                 ``sch_jtp_sorter``        the total at full scale from a saturated tower                         17,858
+record_read_meets_write         ``sch_jtp_record``        a record read in the cycle of the ring write                            2,677
+expired_at_take                 ``sch_jtp_readout``       an expired entry taken                                                    333
+expired_during_record_read      ``sch_jtp_readout``       expiry while the record read remains                                        8
+expired_during_tower_reads      ``sch_jtp_readout``       expiry while record words or tower reads remain                           147
+fragment_rewound                ``sch_jtp_readout``       a fragment given up after words were written                              149
+head_waits_for_room             ``sch_jtp_readout``       a ready head waiting for FIFO room                                     93,777
+record_read_waits               ``sch_jtp_readout``       a record read waiting for the ring write                                  994
+tower_read_waits                ``sch_jtp_readout``       a tower read waiting for the ring port                                 18,423
+output_backpressure             ``sch_jtp_readout``       TVALID high with TREADY low                                           137,642
+access_after_reset              ``sch_jtp_regs``          an APB transfer in the first cycle after reset                            130
+bank_write_refused              ``sch_jtp_regs``          a bank write refused                                                      465
+delay_write_refused             ``sch_jtp_regs``          a delay write to an active link refused                                    55
+counter_clear_meets_increment   ``sch_jtp_regs``          a counter clear in the cycle of an increment                                9
+sticky_set_meets_clear          ``sch_jtp_regs``          a sticky bit set in the cycle of its clear                                  3
+swap_meets_arm_write            ``sch_jtp_regs``          a write arming the swap in the cycle of the swap                            1
+==============================  ========================  ==================================================================  =========
+
+Every cover point was hit. The score quarantine that meets a rejoin was hit
+once, by ``test_jtp_findings::test_findings[limit_below_score_meets_rejoin]``,
+and the write arming the swap in the cycle of the swap once, by
+``test_jtp_top_collisions::test_writes_near_swap[arm-1]``.

@@ -36,17 +36,17 @@ module sch_jtp_readout_cover
 endmodule
 
 bind sch_jtp_readout sch_jtp_readout_cover u_readout_cover (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .take               (take),
-    .head_expired       (head_i.expired),
-    .room_short         (state == BuildIdle && head_valid_i && head_ready && !room),
-    .abort              (abort),
-    .record_reading     (state == BuildHeader || state == BuildRecord),
-    .tower_reading      (state == BuildWords || state == BuildTowers),
-    .words_written      (wr_ptr != frag_start || wr_valid),
-    .record_refused     (record_req_o.valid && !record_grant_i),
-    .tower_refused      (state == BuildTowers && !link_granted && !aged),
-    .m_axis_tvalid_o    (m_axis_tvalid_o),
-    .m_axis_tready_i    (m_axis_tready_i)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .take           (take),
+    .head_expired   (head_i.expired),
+    .room_short     (state == BuildIdle && head_valid_i && head_ready && !room),
+    .abort          (abort),
+    .record_reading (state == BuildHeader || state == BuildRecord),
+    .tower_reading  (state == BuildWords || state == BuildTowers),
+    .words_written  (wr_ptr != frag_start || wr_valid),
+    .record_refused (record_req_o.valid && !record_grant_i),
+    .tower_refused  (state == BuildTowers && !link_granted && !aged),
+    .m_axis_tvalid_o(m_axis_tvalid_o),
+    .m_axis_tready_i(m_axis_tready_i)
 );

@@ -139,7 +139,7 @@ SymbiYosys, eqy, Python 3.11 and cocotb 2.1, and for the targets outside
 | `make ci` | `lint`, `elab`, the test suite once with coverage, `formal`, `mutants`, then `coverage` |
 | `make lint` | Verilator `-Wall` and slang at the readout engine's default and smallest builds and at three jet trigger builds (16/6, 8/4, 16/8 links/top-K) |
 | `make elab` | Yosys elaboration of both blocks, no latch, loop, undriven or multiply driven net |
-| `make test` | unit and top-level cocotb tests of both blocks with assertions on (`COVERAGE=1` collects the readout engine's coverage) |
+| `make test` | unit and top-level cocotb tests of both blocks with assertions on (`COVERAGE=1` collects the coverage of both blocks) |
 | `make coverage` | line, branch and cover-point figures of the last `make test COVERAGE=1` |
 | `make formal` | SymbiYosys proofs, and their harnesses in Verilator on random inputs |
 | `make mutants` | each block's mutant table run against the test that must catch each mutant |
@@ -202,7 +202,7 @@ are in `doc/performance.rst`.
 
 ### Schelde-JTP
 
-Details are in `doc/jtp/performance.rst`.
+Details are in `doc/jtp/performance.rst` and `doc/coverage.rst`.
 
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -213,6 +213,7 @@ Details are in `doc/jtp/performance.rst`.
 | Setup slack at 320 MHz, slow corner, default build, before placement | 0 or more | +1,584.7 ps as synthesized, +1,755.3 ps after buffering, before the review changes of the readout, timing, register and link ingress units | `make jtp-synth` |
 | Cells, flops, macros and area, default build | | 207,028 cells, 26,425 flops, 38 macros, 83,610 um^2 | `make jtp-synth` |
 | Records and fragments against the model | bit-exact | bit-exact in every top-level test, at 16/6, 8/4, 16/8, 8/8, 16/4, 10/5, 12/7 and 14/5 links/top-K | `make test` |
+| Line and branch coverage of the RTL, cover points | 90%, every point | 99.7% of lines, 97.7% of branches, 47 of 47 cover points | `make coverage` |
 | Mutants caught | 30, at most 2 waived | 29 killed, 1 waived (a row that did not build was replaced) | `make mutants` |
 
 ## Known issues
