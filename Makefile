@@ -195,24 +195,58 @@ synth-layout:
 	TMPDIR=/tmp $(MAKE) -C $(LAYOUT_DIR) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SCH_BUILD=layout synth
 
-# gate-level runs of the layout build's synthesized netlist, in Icarus with the platform's cells
+# the jet trigger processor's 8-link build (top-K 6), synthesized for the gate-level runs
+JTP_GL_SYNTH_DIR := build/jtp-synth-gl
+.PHONY: jtp-synth-gl
+jtp-synth-gl:
+	mkdir -p $(JTP_GL_SYNTH_DIR)
+	TMPDIR=/tmp $(MAKE) -C $(JTP_GL_SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/jtp_config.mk SCH_BUILD=jtp_gl synth
+
+# gate-level runs of the synthesized netlists. The traffic tests run in Verilator on cell models
+# written from the platform's Liberty files, the reset checks in Icarus from x with the platform's
+# Verilog cells.
 GL_NETLIST ?= $(LAYOUT_DIR)/results/asap7/sch_layout/base/1_2_yosys.v
+JTP_GL_NETLIST ?= $(JTP_GL_SYNTH_DIR)/results/asap7/sch_jtp_gl/base/1_2_yosys.v
 GL_DIR := build/gl
 GL_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
            $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GL_LIBERTY = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*))
+GL_CELL_MODELS := $(GL_DIR)/asap7_rvt_cells.v
 GL_MODELS := $(addprefix dv/gl/,sch_gl_fakeram.sv sch_gl_fakeregfile.sv fakeram_256x64.sv \
              fakeram_256x128.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeregfile_64x64.sv \
              fakeregfile_128x64.sv)
 
-.PHONY: gl-test gl-reset gl-netlist
+.PHONY: gl-test gl-reset gl-netlist gl-cells jtp-gl-test jtp-gl-reset jtp-gl-netlist
 gl-netlist:
 	@test -f $(GL_NETLIST) || { echo "no netlist at $(GL_NETLIST), run make synth-layout first"; exit 1; }
 
-gl-test: gl-netlist
-	$(VENV)/bin/python dv/gl/run_gl_test.py --netlist $(GL_NETLIST)
+jtp-gl-netlist:
+	@test -f $(JTP_GL_NETLIST) || \
+	  { echo "no netlist at $(JTP_GL_NETLIST), run make jtp-synth-gl first"; exit 1; }
+
+# The Verilog cells of the platform are built on tables that Verilator does not read, so Verilator
+# runs on models that Yosys writes from the functions in the Liberty files.
+gl-cells: $(GL_CELL_MODELS)
+$(GL_CELL_MODELS): $(GL_LIBERTY)
+	mkdir -p $(GL_DIR)
+	yosys -q -l $(GL_DIR)/cells.log \
+	  -p "$(foreach lib,$(GL_LIBERTY),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@"
+
+gl-test: gl-netlist $(GL_CELL_MODELS)
+	$(VENV)/bin/python dv/gl/run_gl_test.py --netlist $(GL_NETLIST) --cells $(GL_CELL_MODELS)
 
 gl-reset: gl-netlist
 	mkdir -p $(GL_DIR)
 	iverilog -g2012 -o $(GL_DIR)/reset.vvp -s sch_gl_reset_tb $(GL_CELLS) $(GL_MODELS) $(GL_NETLIST) \
 	  dv/gl/sch_gl_reset_tb.sv
 	vvp -n $(GL_DIR)/reset.vvp
+
+jtp-gl-test: jtp-gl-netlist $(GL_CELL_MODELS)
+	$(VENV)/bin/python dv/gl/run_gl_test.py --block jtp --netlist $(JTP_GL_NETLIST) --cells $(GL_CELL_MODELS)
+
+jtp-gl-reset: jtp-gl-netlist
+	mkdir -p $(GL_DIR)
+	iverilog -g2012 -o $(GL_DIR)/jtp_reset.vvp -s sch_jtp_gl_reset_tb $(GL_CELLS) $(GL_MODELS) \
+	  $(JTP_GL_NETLIST) dv/jtp/gl/sch_jtp_gl_reset_tb.sv
+	vvp -n $(GL_DIR)/jtp_reset.vvp

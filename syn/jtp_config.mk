@@ -1,6 +1,7 @@
 # the jet trigger processor, synthesized and timed with the readout engine's flow settings
 # full: the default build (16 links, top-K 6)
 # jtp_<unit>: that unit alone as the top, laid out at the default build or, where noted, at 8 links
+# jtp_gl: the 8-link build (top-K 6) through syn/sch_jtp_build.sv, synthesized for the gate-level runs
 JTP_UNITS = regs timing record prep sorter readout ingress window
 sch_top_jtp_regs = sch_jtp_regs
 sch_top_jtp_timing = sch_jtp_timing
@@ -21,6 +22,8 @@ sch_params_jtp_sorter =
 sch_params_jtp_readout =
 sch_params_jtp_ingress =
 sch_params_jtp_window =
+sch_top_jtp_gl = sch_jtp_build
+sch_params_jtp_gl = LINKS 8 TOP_K 6
 
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
@@ -28,6 +31,8 @@ export VERILOG_FILES = $(addprefix $(SCH_ROOT)/rtl/jtp/,$(filter %.sv,$(shell ca
 ifeq ($(SCH_BUILD),full)
 export DESIGN_NAME = sch_jtp_top
 export DESIGN_NICKNAME = sch_jtp
+else ifeq ($(SCH_BUILD),jtp_gl)
+export VERILOG_FILES += $(SCH_ROOT)/syn/sch_jtp_build.sv
 endif
 
 # Tower prep reads 24 entries of a bank's tower table in every cycle, so the two tables stay in
