@@ -203,9 +203,8 @@ jtp-synth-gl:
 	TMPDIR=/tmp $(MAKE) -C $(JTP_GL_SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/jtp_config.mk SCH_BUILD=jtp_gl synth
 
-# gate-level runs of the synthesized netlists. The traffic tests run in Verilator on cell models
-# written from the platform's Liberty files, the reset checks in Icarus from x with the platform's
-# Verilog cells.
+# gate-level runs of the synthesized netlists. The traffic tests run in Verilator, the reset checks
+# in Icarus from x with the platform's Verilog cells.
 GL_NETLIST ?= $(LAYOUT_DIR)/results/asap7/sch_layout/base/1_2_yosys.v
 JTP_GL_NETLIST ?= $(JTP_GL_SYNTH_DIR)/results/asap7/sch_jtp_gl/base/1_2_yosys.v
 GL_DIR := build/gl
@@ -216,6 +215,8 @@ GL_CELL_MODELS := $(GL_DIR)/asap7_rvt_cells.v
 GL_MODELS := $(addprefix dv/gl/,sch_gl_fakeram.sv sch_gl_fakeregfile.sv fakeram_256x64.sv \
              fakeram_256x128.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeregfile_64x64.sv \
              fakeregfile_128x64.sv)
+GL_FLAT := $(GL_DIR)/sch_layout_flat.v
+JTP_GL_FLAT := $(GL_DIR)/sch_jtp_gl_flat.v
 
 .PHONY: gl-test gl-reset gl-netlist gl-cells jtp-gl-test jtp-gl-reset jtp-gl-netlist
 gl-netlist:
@@ -233,8 +234,24 @@ $(GL_CELL_MODELS): $(GL_LIBERTY)
 	yosys -q -l $(GL_DIR)/cells.log \
 	  -p "$(foreach lib,$(GL_LIBERTY),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@"
 
-gl-test: gl-netlist $(GL_CELL_MODELS)
-	$(VENV)/bin/python dv/gl/run_gl_test.py --netlist $(GL_NETLIST) --cells $(GL_CELL_MODELS)
+# The netlist is flattened into its cell models before Verilator reads it, because Verilator took
+# over 20 minutes of CPU time on the hierarchical netlist of the layout build without finishing.
+# The macros stay black boxes, bound to the models of dv/gl. Source attributes and scope cells are
+# left out, so that Yosys needs about 7 GB on the layout build. With them it had passed 10 GB
+# before it was stopped.
+gl_flatten = yosys -q -l $(@:.v=.log) -p "read_verilog -sv -lib $(GL_MODELS); read_verilog $(GL_CELL_MODELS); \
+  read_verilog $<; hierarchy -top $(1); proc; opt_clean -purge; setattr -unset src -unset hdlname *; \
+  setattr -mod -unset keep_hierarchy -unset src *; flatten -noscopeinfo; opt_clean -purge; \
+  write_verilog -noattr $@"
+
+$(GL_FLAT): $(GL_NETLIST) $(GL_CELL_MODELS)
+	$(call gl_flatten,sch_layout_top)
+
+$(JTP_GL_FLAT): $(JTP_GL_NETLIST) $(GL_CELL_MODELS)
+	$(call gl_flatten,sch_jtp_build)
+
+gl-test: gl-netlist $(GL_FLAT)
+	$(VENV)/bin/python dv/gl/run_gl_test.py --netlist $(GL_FLAT)
 
 gl-reset: gl-netlist
 	mkdir -p $(GL_DIR)
@@ -242,8 +259,8 @@ gl-reset: gl-netlist
 	  dv/gl/sch_gl_reset_tb.sv
 	vvp -n $(GL_DIR)/reset.vvp
 
-jtp-gl-test: jtp-gl-netlist $(GL_CELL_MODELS)
-	$(VENV)/bin/python dv/gl/run_gl_test.py --block jtp --netlist $(JTP_GL_NETLIST) --cells $(GL_CELL_MODELS)
+jtp-gl-test: jtp-gl-netlist $(JTP_GL_FLAT)
+	$(VENV)/bin/python dv/gl/run_gl_test.py --block jtp --netlist $(JTP_GL_FLAT)
 
 jtp-gl-reset: jtp-gl-netlist
 	mkdir -p $(GL_DIR)

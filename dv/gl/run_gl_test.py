@@ -48,9 +48,8 @@ BLOCKS = {
     ),
 }
 
-# The netlist has no x in Verilator, so flops and macro words start at random values and the read
-# word of an idle macro is random. Warnings stay warnings, because the cell models written from
-# Liberty carry a second, unused copy of every flop and latch.
+# Verilator has no x, so flops and macro words start at random values and the read word of an idle
+# macro is random.
 VERILATOR_ARGS = [
     "--verilate-jobs",
     "1",
@@ -60,18 +59,15 @@ VERILATOR_ARGS = [
     "unique",
     "--x-initial",
     "unique",
-    "-Wno-fatal",
-    "-Wno-lint",
-    "-Wno-style",
 ]
 
 
 def main() -> int:
     parser = argparse.ArgumentParser()
     parser.add_argument("--block", choices=sorted(BLOCKS), default="rod")
+    # verilator takes the netlist flattened into its cell models, icarus the netlist of the flow
     parser.add_argument("--netlist", type=Path, required=True)
     parser.add_argument("--simulator", choices=["verilator", "icarus"], default="verilator")
-    parser.add_argument("--cells", type=Path, help="cell models written from Liberty, for Verilator")
     parser.add_argument("--testcase")
     parser.add_argument("--seed", type=int)
     args = parser.parse_args()
@@ -88,14 +84,11 @@ def main() -> int:
     build_dir = BUILD / f"{args.block}-{args.simulator}"
     design = [netlist] + MACROS + [block["wrapper"]]
     if args.simulator == "verilator":
-        if args.cells is None or not args.cells.is_file():
-            print("verilator needs the cell models, see make gl-cells", file=sys.stderr)
-            return 1
         simulator = PortsOnlyVerilator()
         build_dir.mkdir(parents=True, exist_ok=True)
         public = build_dir / "public.vlt"
         public.write_text(f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n')
-        sources = [cocotb_runner.VerilatorControlFile(public), args.cells.resolve()] + design
+        sources = [cocotb_runner.VerilatorControlFile(public)] + design
         build_args = VERILATOR_ARGS
         plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     else:
