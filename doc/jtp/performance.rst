@@ -102,3 +102,46 @@ Top                       +2,216.9
 ========================  ==========
 
 No path needed a change of the RTL. The block has not been laid out.
+
+Gate-level simulation
+---------------------
+
+``make jtp-synth-gl`` synthesizes the 8-link build (top-K 6) through
+``syn/sch_jtp_build.sv`` in the stock ASAP7 flow, with the settings of ``make
+jtp-synth`` and no timing step. Its netlist (``1_2_yosys.v`` in
+``build/jtp-synth-gl``) has 149,746 cells, 22 of them macros (16
+``fakeram_256x128``, 4 ``fakeram7_256x256``, 2 ``fakeregfile_64x64``), and
+53,181 um2 of area. The synthesis took 16 minutes on a machine shared with two
+layout runs. ``make jtp-gl-test`` and ``make jtp-gl-reset`` simulate this
+netlist and fail when it is missing. They use the macro models of ``dv/gl/``
+and the simulators and cell models of the readout engine's gate-level runs.
+
+``make jtp-gl-test`` runs ``short_traffic`` of ``dv/jtp/gl/test_jtp_gl_top.py``
+with seed 251 in Verilator 5.052, on the netlist flattened into cell models
+written from the Liberty files. The bench wrapper is
+``dv/jtp/gl/sch_jtp_gl_tb_top.sv``. The test runs 600 crossings at a 3 MHz
+accept rate with tower readout on, link faults at 1% of crossings and error
+spells, random register writes (idle bank settings and swaps, forced
+quarantine, delays, tower readout, busy level and clears) and TREADY high 60%
+of the time. Every real-time record and every fragment is compared with the
+model, and the test needs at least 600 records and 25 fragments. The same test
+passes at RTL on the 8-link build with 773 records and 49 fragments.
+
+``make jtp-gl-reset`` starts the netlist from x in Icarus Verilog 13 with the
+platform's RVT cell models, with reset high for three cycles, holds reset for
+four cycles and releases it. It checks that ``rt_valid_o``, ``rt_first_o``,
+``busy_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``pready_o`` and
+``pslverr_o`` hold neither x nor z in every reset cycle and in the 200 cycles
+after the two-cycle release of the reset synchronizer.
+
+=============  =========  ==============================================  =======
+Target         Tool       Result                                          Time
+=============  =========  ==============================================  =======
+jtp-gl-reset   Icarus     pass, every control output known                2 min
+jtp-gl-test    Verilator  pass, 773 records and 49 fragments equal to     27 min
+                          the model, 0 problems
+=============  =========  ==============================================  =======
+
+The test run took 4 seconds of the 27 minutes. Flattening the netlist took 5
+minutes, Verilator 6 minutes and the compiler 15 minutes, on the shared
+machine.

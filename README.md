@@ -150,9 +150,11 @@ SymbiYosys, eqy, Python 3.11 and cocotb 2.1, and for the targets outside
 | `make synth-units` | each unit synthesized and timed alone at the default build |
 | `make pnr` | layout of every unit alone at the layout build, `make pnr-unit-<unit>` for one |
 | `make synth-layout` | ASAP7 synthesis of the whole layout build, the netlist of the gate-level runs |
-| `make gl-test`, `make gl-reset` | the netlist of `make synth-layout` in Icarus: one top-level test, and reset from x |
+| `make gl-test`, `make gl-reset` | the netlist of `make synth-layout`: one top-level test in Verilator, and reset from x in Icarus |
 | `make jtp-latency`, `make jtp-rate`, `make jtp-isolation` | the jet trigger processor's targets, long runs that fail on a miss |
 | `make jtp-synth` | ASAP7 synthesis of the jet trigger processor's default build and setup timing at the slow corner |
+| `make jtp-synth-gl` | ASAP7 synthesis of the jet trigger processor's 8-link build (top-K 6), the netlist of its gate-level runs |
+| `make jtp-gl-test`, `make jtp-gl-reset` | the netlist of `make jtp-synth-gl`: one top-level test in Verilator, and reset from x in Icarus |
 
 Tests and mutants run `JOBS` at a time, the number of cores unless given.
 `bash .ci/run` took about 75 minutes on eight cores that it shared with
@@ -184,7 +186,7 @@ Details are in `doc/accuracy.rst`, `doc/performance.rst` and
 | Cells, flops, macros and area, full size | | 687,137 cells, 59,112 flops, 148 macros, 182,191 um^2 | `make synth` |
 | Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 5 of 13 units pass from today's RTL (scheduler, link ingress, feeder, trigger synchronizer, quality stage), the phase stage misses hold by 3.8 ps at BC in its one run, the multiply-accumulate stage was stopped in routing, 6 units have no routed result | `make pnr` |
 | Top-level test on the synthesized layout netlist | pass | pass, random traffic at the smallest build, 240 fragments bit-exact, on the netlist before the RAM read hold registers were removed (not run since) | `make gl-test` |
-| Control outputs after reset from x | known | every control output known in reset and 200 cycles after, on the netlist of `make synth-layout` | `make gl-reset` |
+| Control outputs after reset from x | known | every control output known in reset and 200 cycles after, on the netlist of `make synth-layout`, in Icarus | `make gl-reset` |
 | Line and branch coverage of the RTL, cover points | 90%, every point | 99.9% of lines, 99.6% of branches, 34 of 35 cover points (one waived and listed) | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer and arbiter) | proved | 6 of 6 by unbounded induction | `make formal` |
 | Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
@@ -213,6 +215,8 @@ Details are in `doc/jtp/performance.rst`.
 | Setup slack at 320 MHz, slow corner, default build, before placement | 0 or more | +1,584.7 ps as synthesized, +1,755.3 ps after buffering, before the review changes of the readout, timing, register and link ingress units | `make jtp-synth` |
 | Cells, flops, macros and area, default build | | 207,028 cells, 26,425 flops, 38 macros, 83,610 um^2 | `make jtp-synth` |
 | Records and fragments against the model | bit-exact | bit-exact in every top-level test, at 16/6, 8/4, 16/8, 8/8, 16/4, 10/5, 12/7 and 14/5 links/top-K | `make test` |
+| Top-level test on the synthesized 8-link netlist | pass | pass in Verilator, 773 records and 49 fragments equal to the model | `make jtp-gl-test` |
+| Control outputs after reset from x, 8-link netlist | known | every control output known in reset and 200 cycles after, in Icarus | `make jtp-gl-reset` |
 | Mutants caught | 30, at most 2 waived | 29 killed, 1 waived (a row that did not build was replaced) | `make mutants` |
 
 ## Known issues
