@@ -138,10 +138,10 @@ after the two-cycle release of the reset synchronizer.
 Target         Tool       Result                                          Time
 =============  =========  ==============================================  =======
 jtp-gl-reset   Icarus     pass, every control output known                2 min
-jtp-gl-test    Verilator  pass, 773 records and 49 fragments equal to     27 min
+jtp-gl-test    Verilator  pass, 773 records and 49 fragments equal to     14 min
                           the model, 0 problems
 =============  =========  ==============================================  =======
 
-The test run took 4 seconds of the 27 minutes. Flattening the netlist took 5
-minutes, Verilator 6 minutes and the compiler 15 minutes, on the shared
+The test itself took 5 seconds of the 14 minutes. Flattening the netlist took
+2 minutes, Verilator 4 minutes and the compiler 8 minutes, on the shared
 machine.
