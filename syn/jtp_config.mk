@@ -41,6 +41,12 @@ ifeq ($(SCH_BUILD),jtp_regs)
 export CORE_UTILIZATION = 22
 endif
 
+# Tower prep takes both tower tables and the rows of every link on its own ports, 7,416 pins, so its
+# die is set by the pins and the cells fill a small part of it.
+ifeq ($(SCH_BUILD),jtp_prep)
+export CORE_UTILIZATION = 4
+endif
+
 # Tower prep reads 24 entries of a bank's tower table in every cycle, so the two tables stay in
 # flops, 2,112 bits each.
 export SCH_FLOP_ARRAYS = u_regs/tables_o
