@@ -139,10 +139,12 @@ feature is missing, and no data corruption or hang is known.
        top-level tests such a run takes about three minutes, and the timing
        unit's own test would be the place for it.
    * - Gate-level test not repeated (``make gl-test``)
-     - It passed on the layout build's netlist from before the RAM read hold
-       registers were removed. A run on the netlist of ``make synth-layout``
-       without them, made from the RTL before the review fixes, was stopped
-       after three hours on a machine shared with layout runs, without a
-       result. ``make gl-reset`` passes on that netlist. The macro path of the
-       wrappers without the hold registers has otherwise been simulated only
-       in Verilator at RTL, with the macro models of ``dv/gl/``.
+     - It passed in Icarus on the layout build's netlist from before the RAM
+       read hold registers were removed. An Icarus run on a later netlist was
+       stopped after three hours, so the test now runs in Verilator on the
+       netlist flattened into cell models, as ``make jtp-gl-test`` does. Its
+       first run on the netlist of ``make synth-layout`` had not finished
+       compiling after 18 minutes. ``make gl-reset`` passes on that netlist.
+       The macro path of the wrappers without the hold registers has
+       otherwise been simulated only in Verilator at RTL, with the macro models
+       of ``dv/gl/``.

@@ -497,39 +497,54 @@ Gate-level simulation
 ---------------------
 
 ``make gl-test`` and ``make gl-reset`` simulate the netlist of the layout
-build from ``make synth-layout`` (``1_2_yosys.v`` in ``build/synth-layout``)
-in Icarus Verilog 13 with the platform's RVT standard cell models and
-``empty.v``. Both fail when
-the netlist is missing. The platform's macro models are not usable, so
-behavioral models of the macros are in ``dv/gl/``. They drive x on the read
+build from ``make synth-layout`` (``1_2_yosys.v`` in ``build/synth-layout``),
+and both fail when it is missing. The platform's macro models are not usable,
+so behavioral models of the macros are in ``dv/gl/``. They drive x on the read
 port after a write, an idle cycle or a read of the word being written, and
 they spoil the whole array on a write with an unknown enable or address.
 
 ``make gl-test`` runs the random traffic test of ``test_top_builds`` at its
 smallest build and seed 211 through ``dv/gl/sch_gl_tb_top.sv``, with the
-expected fragments from the Python model. Reset and clock are driven low 1 ns
-before the bench starts, because the netlist starts at x and the bench reads
-the outputs on the first falling clock edge. ``make gl-reset`` starts the
-netlist from x with reset high for three cycles, holds reset for four cycles,
-releases it and checks that ``busy_o``, ``link_busy_o``, ``m_axis_tvalid_o``,
-``m_axis_tlast_o``, ``pready_o`` and ``pslverr_o`` hold neither x nor z in
-every reset cycle and in the 200 cycles that follow the two-cycle release of
-the reset synchronizer.
+expected fragments from the Python model. It runs in Verilator 5.052, because
+the same test in Icarus took 54 minutes on an earlier netlist and was stopped
+after three hours on a later one. The platform's Verilog cells are built on
+UDP tables, which Verilator does not read. Yosys therefore writes cell models
+from the functions in the RVT Liberty files (``make gl-cells``) and flattens
+the netlist into them, with the macros left as black boxes that bind to the
+models of ``dv/gl/``. Verilator has no x, so flops and macro words start at
+random values (``--x-initial unique`` and ``+verilator+rand+reset+2``) and the
+undefined read word of a macro is random. Reset and clock are driven low 1 ns
+before the bench starts, because the bench reads the outputs on the first
+falling clock edge. ``dv/gl/run_gl_test.py --simulator icarus`` runs the same
+test in Icarus on the netlist of the flow with the platform's cells.
 
-Both were run on the netlist of the released RTL, before the read hold
-registers were removed from the RAM wrappers. ``make gl-reset`` was run again
-on the netlist of ``make synth-layout`` without them and passes, with every
-control output known. ``make gl-test`` has not been run on that netlist.
+``make gl-reset`` runs in Icarus Verilog 13 with the platform's RVT standard
+cell models and ``empty.v``. It starts the netlist from x with reset high for
+three cycles, holds reset for four cycles, releases it and checks that
+``busy_o``, ``link_busy_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``,
+``pready_o`` and ``pslverr_o`` hold neither x nor z in every reset cycle and
+in the 200 cycles that follow the two-cycle release of the reset
+synchronizer. The macro models see unknown controls only in the three cycles
+before reset.
 
-=============  ========================================================  ======
-Target         Result                                                    Time
-=============  ========================================================  ======
-gl-test        pass, 60 accepts, 240 fragments checked, 62 raw channels  54 min
-               shipped, 0 problems
-gl-reset       pass, every control output known                          1 min
-=============  ========================================================  ======
+The netlist of these runs, from the RTL with the review fixes, has 301,389
+cells, 32 of them macros, and 60,664 um2 of area. ``make synth-layout`` took
+13.5 minutes on a machine shared with two layout runs.
 
-In ``make gl-reset`` the macro models see unknown controls only in the three
-cycles before reset. The first run of ``make gl-reset`` found ``m_axis_tlast_o`` at x after reset,
+=============  =========  =============================================  ======
+Target         Tool       Result                                         Time
+=============  =========  =============================================  ======
+gl-reset       Icarus     pass, every control output known               7 min
+gl-test        Verilator  not completed, see below
+=============  =========  =============================================  ======
+
+``make gl-test`` has not completed on this netlist. Flattening took 7.5
+minutes with a peak of 7.1 GB, and Verilator took 8.4 minutes and 5.3 GB. The
+compiler had built six of the eight fast model files after 18 minutes, with
+two more compile jobs of other users on the machine, so the whole target will
+take over 30 minutes there. The same flow runs ``make jtp-gl-test``, which
+passes (see the jet trigger processor's performance document).
+
+The first run of ``make gl-reset`` found ``m_axis_tlast_o`` at x after reset,
 because it was read straight from the output queue storage, which has no
 reset. It is now held low while the queue is empty.

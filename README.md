@@ -185,7 +185,7 @@ Details are in `doc/accuracy.rst`, `doc/performance.rst` and
 | Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +299.2 ps as synthesized, +1,404.6 ps after buffering high-fanout nets, before the review fixes of the link ingress, trigger synchronizer, event builder and coefficient store | `make synth` |
 | Cells, flops, macros and area, full size | | 687,137 cells, 59,112 flops, 148 macros, 182,191 um^2 | `make synth` |
 | Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 5 of 13 units pass from today's RTL (scheduler, link ingress, feeder, trigger synchronizer, quality stage), the phase stage misses hold by 3.8 ps at BC in its one run, the multiply-accumulate stage was stopped in routing, 6 units have no routed result | `make pnr` |
-| Top-level test on the synthesized layout netlist | pass | pass, random traffic at the smallest build, 240 fragments bit-exact, on the netlist before the RAM read hold registers were removed (not run since) | `make gl-test` |
+| Top-level test on the synthesized layout netlist | pass | pass in Icarus, random traffic at the smallest build, 240 fragments bit-exact, on the netlist before the RAM read hold registers were removed; the Verilator run on the current netlist has not completed | `make gl-test` |
 | Control outputs after reset from x | known | every control output known in reset and 200 cycles after, on the netlist of `make synth-layout`, in Icarus | `make gl-reset` |
 | Line and branch coverage of the RTL, cover points | 90%, every point | 99.9% of lines, 99.6% of branches, 34 of 35 cover points (one waived and listed) | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer and arbiter) | proved | 6 of 6 by unbounded induction | `make formal` |
