@@ -540,9 +540,8 @@ gl-test        Verilator  not completed, see below
 
 ``make gl-test`` has not completed on this netlist. Flattening took 7.5
 minutes with a peak of 7.1 GB, and Verilator took 8.4 minutes and 5.3 GB. The
-compiler had built six of the eight fast model files after 18 minutes, with
-two more compile jobs of other users on the machine, so the whole target will
-take over 30 minutes there. The same flow runs ``make jtp-gl-test``, which
+compiler had built six of the eight fast model files after 18 minutes on the
+shared machine, so the whole target takes over 30 minutes there. The same flow runs ``make jtp-gl-test``, which
 passes (see the jet trigger processor's performance document).
 
 The first run of ``make gl-reset`` found ``m_axis_tlast_o`` at x after reset,
