@@ -1,6 +1,7 @@
 # the jet trigger processor, synthesized and timed with the readout engine's flow settings
 # full: the default build (16 links, top-K 6)
-# jtp_<unit>: that unit alone as the top, laid out at the default build or, where noted, at 8 links
+# jtp_<unit>: that unit alone as the top, laid out at the default build, or at 8 links where the
+# default build is over about 50,000 cells (the registers, 53,893 cells at 16 links)
 # jtp_gl: the 8-link build (top-K 6) through syn/sch_jtp_build.sv, synthesized for the gate-level runs
 JTP_UNITS = regs timing record prep sorter readout ingress window
 sch_top_jtp_regs = sch_jtp_regs
@@ -14,7 +15,7 @@ sch_top_jtp_window = sch_jtp_window
 
 # an empty list keeps the unit's default configuration
 JTP_CFG_8_LINKS = CFG '{links:8,top_k:6,out_fifo_depth:64}
-sch_params_jtp_regs =
+sch_params_jtp_regs = $(JTP_CFG_8_LINKS)
 sch_params_jtp_timing =
 sch_params_jtp_record =
 sch_params_jtp_prep =
