@@ -117,7 +117,7 @@ run together in Verilator on random inputs with random resets
 and the units' own concurrent assertions, and the run fails if any followed
 entry, word or packet was never checked.
 
-=============  ===========================  ===============================  ===
+=============  ===========================  ===============================  ==========
 Unit           Size                         Proof                            Run time
 =============  ===========================  ===============================  ==========
 Top-K merge    list of 3, 4-bit keys,       k-induction, depth 4             21 s
