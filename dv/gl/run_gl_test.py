@@ -49,8 +49,11 @@ BLOCKS = {
 }
 
 # Verilator has no x, so flops and macro words start at random values and the read word of an idle
-# macro is random.
+# macro is random. The flattened netlist is compiled without optimization and on every core, because
+# at -Os two compiler jobs had built 10 of the 145 files of the layout build in 35 minutes.
 VERILATOR_ARGS = [
+    "-CFLAGS",
+    "-O0",
     "--verilate-jobs",
     "1",
     "--output-groups",
@@ -84,6 +87,7 @@ def main() -> int:
     build_dir = BUILD / f"{args.block}-{args.simulator}"
     design = [netlist] + MACROS + [block["wrapper"]]
     if args.simulator == "verilator":
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 1
         simulator = PortsOnlyVerilator()
         build_dir.mkdir(parents=True, exist_ok=True)
         public = build_dir / "public.vlt"
