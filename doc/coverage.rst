@@ -78,21 +78,18 @@ Results
 =======================  ======================  ======================  ===================
 Block                    Line points             Branch points           Cover points
 =======================  ======================  ======================  ===================
-Readout engine           1,480 of 1,482 (99.9%)  2,393 of 2,402 (99.6%)  34 of 35, 1 waived
-Jet trigger processor    1,312 of 1,316 (99.7%)  1,829 of 1,872 (97.7%)  47 of 47
+Readout engine           1,484 of 1,486 (99.9%)  2,402 of 2,410 (99.7%)  35 of 35
+Jet trigger processor    1,310 of 1,314 (99.7%)  1,890 of 1,932 (97.8%)  47 of 47
 Target                   90%                     90%                     every point
 =======================  ======================  ======================  ===================
 
-The readout engine's figures were measured in one ``bash .ci/run`` of the
-released design, whose ``make ci`` runs ``make test COVERAGE=1`` and then
-``make coverage``. The suite gave 354 passed tests and 2 expected failures in
-130 simulation runs. They were not measured again after the jet trigger
-processor joined the collection. The readout engine's builds are collected as
-before, and the new report gives the same figures as the former one on the
-data of three of its tests. The jet trigger processor's figures were measured
-with ``dv/jtp/tests`` run alone with coverage on three workers, followed by
-``make coverage``. That run gave 206 passed tests in 148 simulation runs and
-took 43 minutes.
+Both blocks' figures were measured in one ``bash .ci/run``, whose ``make ci``
+runs ``make test COVERAGE=1`` once for both blocks and then ``make coverage``.
+The suite gave 386 passed tests and 2 expected failures. The lists of points
+not reached below were read from earlier runs with the same collection, the
+readout engine's from its release run and the jet trigger processor's from
+``dv/jtp/tests`` run alone with coverage, and were not read again from the
+last run.
 
 Verilator also prints a user figure for each block. It counts each cover
 point once for every hierarchy path that holds it, and a path can have no hit

@@ -157,10 +157,10 @@ SymbiYosys, eqy, Python 3.11 and cocotb 2.1, and for the targets outside
 | `make jtp-gl-test`, `make jtp-gl-reset` | the netlist of `make jtp-synth-gl`: one top-level test in Verilator, and reset from x in Icarus |
 
 Tests and mutants run `JOBS` at a time, the number of cores unless given.
-`bash .ci/run` took about 75 minutes on eight cores that it shared with
-layout runs: 354 tests passed and 2 are expected failures (listed in
-`doc/known_issues.rst`), and the 60 mutants of both tables were caught, proved
-equivalent or waived as their tables say.
+`bash .ci/run` took 67 minutes on eight cores that it shared with two layout
+runs: 386 tests passed and 2 are expected failures (listed in
+`doc/known_issues.rst`), the nine proofs passed, and the 60 mutants of both
+tables were caught, proved equivalent or waived as their tables say.
 
 ## Measured results
 
@@ -187,7 +187,7 @@ Details are in `doc/accuracy.rst`, `doc/performance.rst` and
 | Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 5 of 13 units pass from today's RTL (scheduler, link ingress, feeder, trigger synchronizer, quality stage), the phase stage misses hold by 3.8 ps at BC in its one run, the multiply-accumulate stage was stopped in routing, 6 units have no routed result | `make pnr` |
 | Top-level test on the synthesized layout netlist | pass | pass in Icarus, random traffic at the smallest build, 240 fragments bit-exact, on the netlist before the RAM read hold registers were removed; the Verilator run on the current netlist has not completed | `make gl-test` |
 | Control outputs after reset from x | known | every control output known in reset and 200 cycles after, on the netlist of `make synth-layout`, in Icarus | `make gl-reset` |
-| Line and branch coverage of the RTL, cover points | 90%, every point | 99.9% of lines, 99.6% of branches, 34 of 35 cover points (one waived and listed) | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 90%, every point | 99.9% of lines, 99.7% of branches, 35 of 35 cover points | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer and arbiter) | proved | 6 of 6 by unbounded induction | `make formal` |
 | Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
 
@@ -216,7 +216,7 @@ Details are in `doc/jtp/performance.rst` and `doc/coverage.rst`.
 | Cells, flops, macros and area, default build | | 207,028 cells, 26,425 flops, 38 macros, 83,610 um^2 | `make jtp-synth` |
 | Records and fragments against the model | bit-exact | bit-exact in every top-level test, at 16/6, 8/4, 16/8, 8/8, 16/4, 10/5, 12/7 and 14/5 links/top-K | `make test` |
 | Formal proofs (top-K merge, accept queue, readout) | proved | merge and accept queue by unbounded induction, readout by induction except the take order, which is bounded to 16 cycles | `make formal` |
-| Line and branch coverage of the RTL, cover points | 90%, every point | 99.7% of lines, 97.7% of branches, 47 of 47 cover points | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 90%, every point | 99.7% of lines, 97.8% of branches, 47 of 47 cover points | `make coverage` |
 | Top-level test on the synthesized 8-link netlist | pass | pass in Verilator, 773 records and 49 fragments equal to the model | `make jtp-gl-test` |
 | Control outputs after reset from x, 8-link netlist | known | every control output known in reset and 200 cycles after, in Icarus | `make jtp-gl-reset` |
 | Mutants caught | 30, at most 2 waived | 29 killed, 1 waived (a row that did not build was replaced) | `make mutants` |
