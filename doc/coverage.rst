@@ -213,7 +213,7 @@ rejoin_after_clean_run          ``sch_link_ingress``   a rejoin after the clean 
 joining_ends_by_age             ``sch_link_ingress``   joining ended 1,024 crossings after the clean-since crossing              4
 window_overwritten              ``sch_event_builder``  a window lost because its rows were overwritten                          14
 window_expired_in_queue         ``sch_event_builder``  a window lost because its entry expired in the queue                    339
-window_at_oldest_reachable_row  ``sch_event_builder``  a window copied 509 crossings behind the last row written            (32)
+window_at_oldest_reachable_row  ``sch_event_builder``  a window copied 509 crossings behind the last row written              44
 derandomizer_full               ``sch_event_builder``  a live event waiting for a derandomizer slot                        571,254
 negative_amplitude              ``sch_filter_pipe``    a channel with a negative energy and an invalid phase               167,126
 amplitude_below_minimum         ``sch_filter_pipe``    a channel with a positive energy below the minimum amplitude        190,005
@@ -231,12 +231,11 @@ counter_clear_meets_increment   ``sch_regs``           a counter clear in the cy
 sticky_set_meets_clear          ``sch_regs``           a sticky bit set in the cycle of its clear                                1
 ==============================  =====================  ================================================================  =========
 
-Every cover point of that run but ``window_at_oldest_row`` was hit. That
-point asked for a copy 510 crossings behind the last row written, which the
-expiry rule puts out of reach, and ``window_at_oldest_reachable_row`` replaced
-it at 509 crossings. Its count, in parentheses, is from
-``test_top_oldest_row`` alone with coverage, because the full run has not been
-repeated since. The two joining points replaced a point on the end of joining
+The hits are those of the release run, except for
+``window_at_oldest_reachable_row``, whose count is from the last run. It
+replaced a point for a copy 510 crossings behind the last row written, which
+the expiry rule puts out of reach, and every point was hit in the last run.
+The two joining points replaced a point on the end of joining
 at an accept when that rule was dropped. Quarantine on the stuck limit, the
 counter clear that meets an increment and the sticky bit set in the cycle of
 its clear were hit once each.
