@@ -54,17 +54,37 @@ feature is missing, and no data corruption or hang is known.
        accept, never through shifted samples.
    * - Layout of the units not complete (``make pnr`` fails)
      - The whole block is laid out unit by unit, because its layout build
-       (4 links, 6 channels, W = 5, one pipeline) synthesizes to 295,270
-       cells and the build machine routes about 60,000. Of the 13 units the
-       scheduler, the link ingress, the feeder, the trigger synchronizer and
-       the quality stage pass from the RTL as it stands. The phase stage
+       (4 links, 6 channels, W = 5, one pipeline) synthesizes to about
+       300,000 cells and the build machine routes about 60,000. Of the 13
+       units the scheduler, the link ingress, the feeder, the packer and the
+       quality stage pass from the RTL as it stands. The trigger
+       synchronizer passed on its RTL from before the rule for accepts before
+       the first strobe and has not been laid out since. The phase stage
        misses hold at the fast corner by 3.8 ps on its registered output
        ``valid_o`` (``make pnr-unit-phase``), in its one run, made with the
        former hold margin of 20 ps. The multiply-accumulate stage was stopped
-       in detailed routing. The output arbiter, the packer, the registers, the
+       in detailed routing in its one run. The registers were in detailed
+       routing when the last runs were stopped. The output arbiter, the
        coefficient store, the event builder and the energy stage have no
        routed result of their current RTL. An earlier layout of the whole
        layout build stopped in clock tree synthesis.
+   * - Jet trigger processor: layout of the units not complete
+       (``make jtp-pnr`` fails)
+     - The block is laid out unit by unit, because its default build
+       synthesizes to 207,028 cells. The timing unit with the accept queue
+       passes. The first run of the registers at 16 links (53,893 cells)
+       stopped at pin placement, because their 6,872 ports do not fit the
+       edge of a die sized by the cells. They are now laid out at the 8-link
+       build with a larger die and have no result of that build yet. Tower
+       prep stopped at pin placement for the same reason (7,416 ports), and
+       its second run, with a die sized by its pins, has not been made. The
+       record stage stopped in clock tree synthesis, where hold repair reached
+       its buffer limit with 409 ps of hold still missing on the data inputs
+       of the record ring macros.
+       The cause has not been analysed further and no second run was made.
+       The sorter was in detailed routing when the last runs
+       were stopped. The readout, the link ingress and the window engine have
+       no run.
    * - Jet trigger processor: readout timing judged within bounds
      - The specification fixes that a fragment's ring reads start in the
        cycle after its take at one a cycle at most, that a counter follows

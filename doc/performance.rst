@@ -408,16 +408,19 @@ phase stage, whose one run used 20 ps.
 Unit        Cells   Macros                  Area (um2)  WC setup  WC hold  BC setup  BC hold  Result
 ==========  ======  ======================  ==========  ========  =======  ========  =======  ===========
 scheduler   3,151   none                    325         +1,475.5  +104.0   +1,975.6  +35.6    pass
-ingress     3,843   2 ``fakeram_256x64``    1,852       +1,725.9  +67.5    +1,811.0  +26.0    pass
+ingress     3,725   2 ``fakeram_256x64``    1,842       +1,441.0  +69.6    +1,679.0  +29.1    pass
 feeder      5,370   none                    750         +2,101.7  +99.0    +2,245.7  +30.2    pass
-sync        20,963  none                    2,467       +1,562.8  +89.8    +2,175.3  +15.6    pass
+packer      12,474  none                    1,833       +1,600.8  +85.5    +2,080.0  +19.6    pass
+sync        20,963  none                    2,467       +1,562.8  +89.8    +2,175.3  +15.6    earlier RTL
 quality     49,518  none                    5,429       +1,356.3  +88.9    +1,934.1  +23.3    pass
 phase       16,097  none                    1,989       +1,872.0  +56.0    +2,162.9  -3.8     hold missed
 ==========  ======  ======================  ==========  ========  =======  ========  =======  ===========
 
-The scheduler, the link ingress, the feeder and the trigger synchronizer were
-laid out from the RTL as it stands. The feeder's source has changed since
-only in its comments.
+The scheduler, the link ingress, the feeder and the packer were laid out from
+the RTL as it stands, the link ingress again after its changes for the first
+strobe and the rejoin test. The feeder's source has changed since only in its
+comments. The trigger synchronizer passed on its RTL from before the rule for
+accepts before the first strobe, and has not been laid out since.
 The synchronizer's count includes the hold buffers on its input paths, so it
 is well above the 11,703 cells of its synthesized netlist.
 The quality stage was synthesized from RTL that differs from today's only in
@@ -438,7 +441,8 @@ build replaces and with the RAM wrappers that still held their read word:
 19,460 cells and 16 ``fakeregfile_64x64``, worst setup slack +1,294.7 ps at
 WC, worst hold slack +23.3 ps at BC, every net routed and no DRC violation.
 
-The other units were not laid out. Their sizes as synthesized in
+The registers were in detailed routing when the last runs were stopped, and
+the other units were not laid out. Their sizes as synthesized in
 ``make synth-layout`` are below, with their submodules and macros counted as
 cells. They predate the latest changes of the event builder and the
 coefficient store.
@@ -446,7 +450,6 @@ coefficient store.
 ==========  ======  ================================================
 Unit        Cells   Macros
 ==========  ======  ================================================
-packer      11,805  none
 regs        13,347  none
 coef        19,589  4 ``fakeram7_256x256`` and 4 ``fakeram7_256x32``
 builder     20,325  none

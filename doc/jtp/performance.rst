@@ -101,7 +101,62 @@ Registers                 +1,755.3
 Top                       +2,216.9
 ========================  ==========
 
-No path needed a change of the RTL. The block has not been laid out.
+No path needed a change of the RTL.
+
+Layout
+------
+
+The block is laid out unit by unit, because its default build synthesizes to
+207,028 cells and a build machine with 24 GB routes about 60,000.
+``make jtp-pnr`` runs the stock OpenROAD flow on ASAP7 at 320 MHz for each
+unit below, with the unit as its own top, from the one
+``syn/jtp_config.mk`` (which takes the readout engine's ``syn/config.mk``) and
+``syn/constraint.sdc``, and checks each run with the readout engine's
+``syn/check_pnr.tcl`` against the same criteria: every net routed, no router
+DRC violation, no global route overflow and no negative setup or hold slack at
+WC or BC. ``make jtp-pnr-unit-<unit>`` lays out one unit in
+``build/jtp-pnr/<unit>``. A unit is laid out at the default build (16 links,
+top-K 6) when it synthesizes to less than about 50,000 cells, and at the
+8-link build otherwise.
+
+========  ===========================  =======  ===============================================
+Unit      Top module                   Build    Contents
+========  ===========================  =======  ===============================================
+regs      ``sch_jtp_regs``             8 links  registers, both banks of settings and tables
+timing    ``sch_jtp_timing``           default  timing with the accept queue
+record    ``sch_jtp_record``           default  record stage with its ring
+                                                (4 ``fakeram7_256x256``)
+prep      ``sch_jtp_tower_prep``       default  tower prep
+sorter    ``sch_jtp_sorter``           default  sorter with both top-K lists
+readout   ``sch_jtp_readout``          default  readout with its FIFO macros
+ingress   ``sch_jtp_link_ingress``     default  one link ingress with its ring
+window    ``sch_jtp_window``           default  window engine
+========  ===========================  =======  ===============================================
+
+Units whose ports far outnumber their cells, such as the registers and tower
+prep, get a larger die in ``syn/jtp_config.mk`` so that their pins fit its
+edge.
+
+=========  ======  =====================================================================
+Unit       Cells   Result
+=========  ======  =====================================================================
+timing     13,060  pass: WC setup +1,079.9 ps, WC hold +88.8 ps, BC setup +1,519.1 ps,
+                   BC hold +22.5 ps, die 76.9 x 76.9 um, 1,762 um2 of cells
+regs       53,893  16 links: stopped at pin placement (6,872 pins on a die edge with
+                   room for 6,376); no result of the 8-link build yet
+prep       14,104  stopped at pin placement (7,416 pins, room for 2,872); no second run
+record     5,951   stopped in clock tree synthesis, hold repair at its buffer limit with
+                   -409 ps of hold on the data inputs of the ring macros
+sorter     18,244  still in detailed routing when the runs were stopped
+readout            no run
+ingress            no run
+window             no run
+=========  ======  =====================================================================
+
+Cells are those of the unit's synthesized netlist, except for the timing
+unit, whose count is that of the routed design without fillers and tap
+cells. Every run shares the machine with one other layout run and the test
+suite, so the runs took from 10 minutes to over an hour and a half.
 
 Formal proofs
 -------------
@@ -215,10 +270,10 @@ Gate-level simulation
 ``make jtp-synth-gl`` synthesizes the 8-link build (top-K 6) through
 ``syn/sch_jtp_build.sv`` in the stock ASAP7 flow, with the settings of ``make
 jtp-synth`` and no timing step. Its netlist (``1_2_yosys.v`` in
-``build/jtp-synth-gl``) has 149,746 cells, 22 of them macros (16
+``build/jtp-synth-gl``) has 148,852 cells, 22 of them macros (16
 ``fakeram_256x128``, 4 ``fakeram7_256x256``, 2 ``fakeregfile_64x64``), and
-53,181 um2 of area. The synthesis took 16 minutes on a machine shared with two
-layout runs. ``make jtp-gl-test`` and ``make jtp-gl-reset`` simulate this
+53,111 um2 of area. The synthesis took 6 minutes on a machine shared with two
+layout runs and the test suite. ``make jtp-gl-test`` and ``make jtp-gl-reset`` simulate this
 netlist and fail when it is missing. They use the macro models of ``dv/gl/``
 and the simulators and cell models of the readout engine's gate-level runs.
 
@@ -243,11 +298,12 @@ after the two-cycle release of the reset synchronizer.
 =============  =========  ==============================================  =======
 Target         Tool       Result                                          Time
 =============  =========  ==============================================  =======
-jtp-gl-reset   Icarus     pass, every control output known                2 min
-jtp-gl-test    Verilator  pass, 773 records and 49 fragments equal to     14 min
+jtp-gl-reset   Icarus     pass, every control output known                1 min
+jtp-gl-test    Verilator  pass, 773 records and 49 fragments equal to     5 min
                           the model, 0 problems
 =============  =========  ==============================================  =======
 
-The test itself took 5 seconds of the 14 minutes. Flattening the netlist took
-2 minutes, Verilator 4 minutes and the compiler 8 minutes, on the shared
-machine.
+Both ran on the netlist of the RTL with the jet position and joining changes.
+The model of the flattened netlist is compiled without optimization on every
+core, and the test itself takes a few seconds. An earlier run compiled at
+``-Os`` on two cores took 14 minutes and gave the same counts.

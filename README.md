@@ -184,7 +184,7 @@ Details are in `doc/accuracy.rst`, `doc/performance.rst` and
 | Scheduler shares, weights 2, 1, 1, 1, four links | within 5% of the weights | weight 2: 0.400 on one pipeline, 0.391 on two; weight 1: 0.196 to 0.207 on two | `make test` |
 | Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +299.2 ps as synthesized, +1,404.6 ps after buffering high-fanout nets, before the review fixes of the link ingress, trigger synchronizer, event builder and coefficient store | `make synth` |
 | Cells, flops, macros and area, full size | | 687,137 cells, 59,112 flops, 148 macros, 182,191 um^2 | `make synth` |
-| Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 5 of 13 units pass from today's RTL (scheduler, link ingress, feeder, trigger synchronizer, quality stage), the phase stage misses hold by 3.8 ps at BC in its one run, the multiply-accumulate stage was stopped in routing, 6 units have no routed result | `make pnr` |
+| Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 5 of 13 units pass from today's RTL (scheduler, link ingress, feeder, packer, quality stage), the trigger synchronizer passed on its RTL before the early-accept rule, the phase stage misses hold by 3.8 ps at BC in its one run, the multiply-accumulate stage was stopped in routing, 5 units have no routed result | `make pnr` |
 | Top-level test on the synthesized layout netlist | pass | pass in Icarus, random traffic at the smallest build, 240 fragments bit-exact, on the netlist before the RAM read hold registers were removed; the Verilator run on the current netlist has not completed | `make gl-test` |
 | Control outputs after reset from x | known | every control output known in reset and 200 cycles after, on the netlist of `make synth-layout`, in Icarus | `make gl-reset` |
 | Line and branch coverage of the RTL, cover points | 90%, every point | 99.9% of lines, 99.7% of branches, 35 of 35 cover points | `make coverage` |
@@ -220,6 +220,12 @@ Details are in `doc/jtp/performance.rst` and `doc/coverage.rst`.
 | Top-level test on the synthesized 8-link netlist | pass | pass in Verilator, 773 records and 49 fragments equal to the model | `make jtp-gl-test` |
 | Control outputs after reset from x, 8-link netlist | known | every control output known in reset and 200 cycles after, in Icarus | `make jtp-gl-reset` |
 | Mutants caught | 30, at most 2 waived | 29 killed, 1 waived (a row that did not build was replaced) | `make mutants` |
+| Layout of each unit alone, default build or 8 links | every net routed, no DRC, no negative slack at WC and BC | 1 of 8 units passes (timing with the accept queue); the registers and tower prep stopped at pin placement, the record stage in clock tree synthesis, the sorter was still routing, 3 units have no run | `make jtp-pnr` |
+
+The jet trigger processor is not released as 1.0. Its jet position and
+joining fixes, coverage, proofs and both gate-level targets have passed, but
+`make jtp-pnr` has a passing layout for one of its eight units, as listed
+above and in `doc/known_issues.rst`.
 
 ## Known issues
 
