@@ -106,13 +106,3 @@ feature is missing, and no data corruption or hang is known.
        strobes eight cycles apart. Strobes two cycles apart leave links 0 and
        1 no free ring cycle, so a fragment's reads of them wait until the
        strobes space out or the entry expires.
-   * - Gate-level test not repeated (``make gl-test``)
-     - It passed in Icarus on the layout build's netlist from before the RAM
-       read hold registers were removed. An Icarus run on a later netlist was
-       stopped after three hours, so the test now runs in Verilator on the
-       netlist flattened into cell models, as ``make jtp-gl-test`` does. Its
-       first run on the netlist of ``make synth-layout`` had not finished
-       compiling after 18 minutes. ``make gl-reset`` passes on that netlist.
-       The macro path of the wrappers without the hold registers has
-       otherwise been simulated only in Verilator at RTL, with the macro models
-       of ``dv/gl/``.

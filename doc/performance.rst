@@ -342,8 +342,7 @@ Layout
 The block is laid out unit by unit, because no build of the whole block fits
 a layout run on the build machine. At its layout build (4 links, 6 channels,
 a maximum window of 5, 10-bit samples, one pipeline, 64-word record and raw
-FIFOs) the block synthesizes to 295,270 cells in ``make synth-layout``
-(301,380 before the RAM wrappers lost their read hold registers), while a
+FIFOs) the block synthesizes to 300,310 cells in ``make synth-layout``, while a
 machine with 24 GB routes about 60,000 cells, and a run of that size takes
 about 18 GB. The filter pipeline alone is about 123,000 cells at this size, so
 no smaller configuration brings the whole block within reach.
@@ -481,13 +480,12 @@ Whole block at the layout size
 
 ``make synth-layout`` synthesizes the whole layout build through the wrapper
 ``syn/sch_layout_top.sv``, for the gate-level runs below. Its last run, on
-the RTL before the review fixes of the link ingress, trigger synchronizer,
-event builder and coefficient store (see ``doc/design_review.rst``), gave
-295,270 cells, 32 of them macros (16 ``fakeregfile_64x64``, 8
-``fakeram_256x64``, 4 ``fakeram7_256x256``, 4 ``fakeram7_256x32``), and
-59,982 um2 of area, of which 12,558 um2 are flops. The filter pipeline is about 123,000 cells (energy
+the RTL as it stands, gave 300,310 cells, 32 of them macros (16
+``fakeregfile_64x64``, 8 ``fakeram_256x64``, 4 ``fakeram7_256x256``, 4
+``fakeram7_256x32``), and 60,580 um2 of area. In an earlier run the filter
+pipeline was about 123,000 cells (energy
 31,651, multiply-accumulate 26,810, quality 49,064, phase with the reciprocal
-16,057) and the four derandomizers held in flops are about 54,000.
+16,057) and the four derandomizers held in flops were about 54,000.
 
 One layout run of the whole layout build was made, before the RAM change and
 with a port clock latency of 250 ps. It stopped in clock tree synthesis, where
@@ -530,22 +528,25 @@ in the 200 cycles that follow the two-cycle release of the reset
 synchronizer. The macro models see unknown controls only in the three cycles
 before reset.
 
-The netlist of these runs, from the RTL with the review fixes, has 301,389
-cells, 32 of them macros, and 60,664 um2 of area. ``make synth-layout`` took
-13.5 minutes on a machine shared with two layout runs.
+The netlist of these runs, from the RTL as it stands, has 300,310 cells, 32
+of them macros, and 60,580 um2 of area. ``make synth-layout`` took 10 minutes
+on a machine shared with two layout runs and the test suite.
 
 =============  =========  =============================================  ======
 Target         Tool       Result                                         Time
 =============  =========  =============================================  ======
-gl-reset       Icarus     pass, every control output known               7 min
-gl-test        Verilator  not completed, see below
+gl-reset       Icarus     pass, every control output known               2 min
+gl-test        Verilator  pass, 60 accepts, 240 fragments equal to the   14 min
+                          model, 0 problems                              (1)
 =============  =========  =============================================  ======
 
-``make gl-test`` has not completed on this netlist. Flattening took 7.5
-minutes with a peak of 7.1 GB, and Verilator took 8.4 minutes and 5.3 GB. The
-compiler had built six of the eight fast model files after 18 minutes on the
-shared machine, so the whole target takes over 30 minutes there. The same flow runs ``make jtp-gl-test``, which
-passes (see the jet trigger processor's performance document).
+(1) Verilator, the compiler and the test. The flattened netlist came from an
+earlier attempt on the same netlist, whose compile at ``-Os`` was stopped.
+
+Flattening the netlist takes about 7.5 minutes with a peak of 7.1 GB, and
+Verilator about 8 minutes and 5.3 GB. The model is compiled without
+optimization on every core, because at ``-Os`` two compiler jobs had built
+10 of its 145 files after 35 minutes. The test itself ran for 74 seconds.
 
 The first run of ``make gl-reset`` found ``m_axis_tlast_o`` at x after reset,
 because it was read straight from the output queue storage, which has no

@@ -185,8 +185,8 @@ Details are in `doc/accuracy.rst`, `doc/performance.rst` and
 | Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +299.2 ps as synthesized, +1,404.6 ps after buffering high-fanout nets, before the review fixes of the link ingress, trigger synchronizer, event builder and coefficient store | `make synth` |
 | Cells, flops, macros and area, full size | | 687,137 cells, 59,112 flops, 148 macros, 182,191 um^2 | `make synth` |
 | Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 5 of 13 units pass from today's RTL (scheduler, link ingress, feeder, packer, quality stage), the trigger synchronizer passed on its RTL before the early-accept rule, the phase stage misses hold by 3.8 ps at BC in its one run, the multiply-accumulate stage was stopped in routing, 5 units have no routed result | `make pnr` |
-| Top-level test on the synthesized layout netlist | pass | pass in Icarus, random traffic at the smallest build, 240 fragments bit-exact, on the netlist before the RAM read hold registers were removed; the Verilator run on the current netlist has not completed | `make gl-test` |
-| Control outputs after reset from x | known | every control output known in reset and 200 cycles after, on the netlist of `make synth-layout`, in Icarus | `make gl-reset` |
+| Top-level test on the synthesized layout netlist | pass | pass in Verilator on the netlist of today's RTL, random traffic at the smallest build, 240 fragments bit-exact | `make gl-test` |
+| Control outputs after reset from x | known | every control output known in reset and 200 cycles after, in Icarus, on the same netlist | `make gl-reset` |
 | Line and branch coverage of the RTL, cover points | 90%, every point | 99.9% of lines, 99.7% of branches, 35 of 35 cover points | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer and arbiter) | proved | 6 of 6 by unbounded induction | `make formal` |
 | Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
@@ -196,8 +196,7 @@ maximum window of 9.
 
 The block is laid out unit by unit, each unit alone at the layout build (4
 links, 6 channels, maximum window 5, 10-bit samples, one pipeline), because
-the whole layout build synthesizes to 295,270 cells (301,380 with the former
-RAM read hold registers) and a build machine with 24 GB routes about 60,000.
+the whole layout build synthesizes to 300,310 cells and a build machine with 24 GB routes about 60,000.
 `make synth-layout` synthesizes the whole layout build, and its netlist is the
 one that `make gl-test` and `make gl-reset` simulate. The results of each unit
 are in `doc/performance.rst`.
