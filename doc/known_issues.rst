@@ -72,7 +72,7 @@ feature is missing, and no data corruption or hang is known.
        (``make jtp-pnr`` fails)
      - The block is laid out unit by unit, because its default build
        synthesizes to 207,028 cells. The timing unit with the accept queue
-       passes. The first run of the registers at 16 links (53,893 cells)
+       and the sorter pass. The first run of the registers at 16 links (53,893 cells)
        stopped at pin placement, because their 6,872 ports do not fit the
        edge of a die sized by the cells. They are now laid out at the 8-link
        build with a larger die and have no result of that build yet. Tower
@@ -82,9 +82,8 @@ feature is missing, and no data corruption or hang is known.
        its buffer limit with 409 ps of hold still missing on the data inputs
        of the record ring macros.
        The cause has not been analysed further and no second run was made.
-       The sorter was in detailed routing when the last runs
-       were stopped. The readout, the link ingress and the window engine have
-       no run.
+       The readout was started when the last runs were
+       stopped, and the link ingress and the window engine have no run.
    * - Jet trigger processor: readout timing judged within bounds
      - The specification fixes that a fragment's ring reads start in the
        cycle after its take at one a cycle at most, that a counter follows

@@ -147,14 +147,15 @@ regs       53,893  16 links: stopped at pin placement (6,872 pins on a die edge 
 prep       14,104  stopped at pin placement (7,416 pins, room for 2,872); no second run
 record     5,951   stopped in clock tree synthesis, hold repair at its buffer limit with
                    -409 ps of hold on the data inputs of the ring macros
-sorter     18,244  still in detailed routing when the runs were stopped
-readout            no run
+sorter     20,635  pass: WC setup +1,597.4 ps, WC hold +89.0 ps, BC setup +2,074.0 ps,
+                   BC hold +17.3 ps, die 86.4 x 86.4 um, 2,318 um2 of cells
+readout            started when the runs were stopped, no result
 ingress            no run
 window             no run
 =========  ======  =====================================================================
 
-Cells are those of the unit's synthesized netlist, except for the timing
-unit, whose count is that of the routed design without fillers and tap
+Cells are those of the unit's synthesized netlist, except for the units that
+pass, whose count is that of the routed design without fillers and tap
 cells. Every run shares the machine with one other layout run and the test
 suite, so the runs took from 10 minutes to over an hour and a half.
 

@@ -219,11 +219,11 @@ Details are in `doc/jtp/performance.rst` and `doc/coverage.rst`.
 | Top-level test on the synthesized 8-link netlist | pass | pass in Verilator, 773 records and 49 fragments equal to the model | `make jtp-gl-test` |
 | Control outputs after reset from x, 8-link netlist | known | every control output known in reset and 200 cycles after, in Icarus | `make jtp-gl-reset` |
 | Mutants caught | 30, at most 2 waived | 29 killed, 1 waived (a row that did not build was replaced) | `make mutants` |
-| Layout of each unit alone, default build or 8 links | every net routed, no DRC, no negative slack at WC and BC | 1 of 8 units passes (timing with the accept queue); the registers and tower prep stopped at pin placement, the record stage in clock tree synthesis, the sorter was still routing, 3 units have no run | `make jtp-pnr` |
+| Layout of each unit alone, default build or 8 links | every net routed, no DRC, no negative slack at WC and BC | 2 of 8 units pass (timing with the accept queue, sorter); the registers and tower prep stopped at pin placement, the record stage in clock tree synthesis, 3 units have no result | `make jtp-pnr` |
 
 The jet trigger processor is not released as 1.0. Its jet position and
 joining fixes, coverage, proofs and both gate-level targets have passed, but
-`make jtp-pnr` has a passing layout for one of its eight units, as listed
+`make jtp-pnr` has a passing layout for two of its eight units, as listed
 above and in `doc/known_issues.rst`.
 
 ## Known issues
