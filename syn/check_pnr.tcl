@@ -152,6 +152,26 @@ foreach corner $corners {
   }
 }
 
+# release of the reset, which every flop with an asynchronous clear must have timed
+set sta_recovery_removal_checks_enabled 1
+set async_pins [all_registers -async_pins]
+set reset_timing {}
+if {[llength $async_pins] > 0} {
+  foreach {check delay corner} {recovery max WC recovery max BC removal min WC removal min BC} {
+    set path_ends [find_timing_paths -to $async_pins -path_delay $delay -corner $corner \
+                     -group_path_count 1 -endpoint_path_count 1]
+    if {[llength $path_ends] == 0} {
+      fail "no timed $check check at $corner"
+      continue
+    }
+    set slack [get_property [lindex $path_ends 0] slack]
+    lappend reset_timing [list $check $corner $slack]
+    if {$slack < 0} {
+      fail "$check slack [format %.1f $slack] ps at $corner"
+    }
+  }
+}
+
 # summary
 puts ""
 puts [format "die            %.2f x %.2f um (%.0f um2)" $die_w $die_h [expr {$die_w * $die_h}]]
@@ -170,6 +190,14 @@ foreach row $timing {
   puts [format "%-3s setup wns  %.1f ps, tns %.1f ps, hold wns %.1f ps, tns %.1f ps" $corner \
     [expr {min($setup_ws, 0.0)}] $setup_tns [expr {min($hold_ws, 0.0)}] $hold_tns]
   puts [format "%-3s worst      setup slack %.1f ps, hold slack %.1f ps" $corner $setup_ws $hold_ws]
+}
+
+if {[llength $async_pins] == 0} {
+  puts "reset release  no flop with an asynchronous clear"
+}
+foreach row $reset_timing {
+  lassign $row check corner slack
+  puts [format "%-3s worst      %s slack %.1f ps" $corner $check $slack]
 }
 
 if {[llength $failures] > 0} {

@@ -1,5 +1,3 @@
-current_design sch_top
-
 # 320 MHz, in picoseconds
 set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk_i]
@@ -22,9 +20,14 @@ set_output_delay -clock clk -network_latency_included -max \
   [expr {0.20 * $clk_period - $clk_latency}] [all_outputs]
 set_output_delay -clock clk -network_latency_included -min [expr {-$clk_latency}] [all_outputs]
 
-# No timed path from the reset port, because the reset is asserted asynchronously and released
-# through the reset synchronizer. Datapath units such as the filter stages have no reset.
+# Inputs come from a small buffer, and outputs drive a few gate inputs of the neighbour.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
+
+# In the block tops the reset port reaches only the reset synchronizer, whose flops are cleared and
+# released asynchronously by design, so that path is not timed. A unit laid out alone takes the
+# reset port on the clear pin of every flop, so its recovery and removal are timed from the port.
 set reset_port [get_ports -quiet rst_ni]
-if {[llength $reset_port] > 0} {
+if {[llength $reset_port] > 0 && [current_design] in {sch_top sch_jtp_top}} {
   set_false_path -from $reset_port
 }

@@ -1,7 +1,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# Recovery and removal checks are off, because the reset net is not buffered before placement.
+# Recovery and removal are timed only after buffering below, because synthesis leaves the
+# synchronized reset on one flop output with thousands of loads.
 set sta_recovery_removal_checks_enabled 0
 
 proc require {condition section} {
@@ -159,7 +160,31 @@ puts [format "worst slack after buffering: %.1f ps" $buffered_wns]
 puts [format "total negative slack after buffering: %.1f ps" [total_negative_slack -max]]
 report_modules "worst path of each module, buffered" $fanout_limit
 
+# release of the reset on the buffered net, at the slow corner for recovery and the fast for removal
+set sta_recovery_removal_checks_enabled 1
+set async_pins [all_registers -async_pins]
+set reset_failed 0
+if {[llength $async_pins] == 0} {
+  puts "reset release: no flop with an asynchronous clear"
+} else {
+  foreach {check delay corner} {recovery max WC removal min BC} {
+    set path_ends [find_timing_paths -to $async_pins -path_delay $delay -corner $corner \
+                     -group_path_count 1 -endpoint_path_count 1]
+    require [expr {[llength $path_ends] > 0}] "timed $check check"
+    set slack [get_property [lindex $path_ends 0] slack]
+    puts [format "worst %s slack: %.1f ps" $check $slack]
+    if {$slack < 0} {
+      set reset_failed 1
+    }
+    report_checks -to $async_pins -path_delay $delay -corner $corner -fields {fanout} -digits 1
+  }
+}
+
 if {$buffered_wns < 0} {
   puts "setup fails at the slow corner"
+  exit 1
+}
+if {$reset_failed} {
+  puts "reset release fails"
   exit 1
 }
