@@ -97,6 +97,10 @@ links are disabled after reset.
 The first cycle after reset ends can carry an APB access, a strobe or an
 accept, and each is handled normally.
 
+A reset drops ``m_axis_tvalid_o`` at once, also while a word is held with
+TREADY low, so a packet in flight ends without TLAST. The DAQ must be reset
+with the block, or discard words up to the next header.
+
 Link interface
 --------------
 
@@ -147,7 +151,7 @@ after the previous strobe, or when its BCID is not the previous BCID plus one
 modulo the orbit length. The first strobe after reset is never irregular. An
 irregular strobe still advances the crossing counter, sets the sticky timing
 error and increments the timing-error counter, and it records its crossing
-number R. For the next 512 crossings, every accept whose window starts before
+number R. While K - R is below 512, every accept whose window starts before
 R (by the signed 16-bit difference) is marked window-lost and strobe-error,
 because rows written before R belong to a different BCID numbering. An accept
 queued before the irregular strobe (in an earlier cycle) is marked in the same
@@ -215,6 +219,8 @@ A link joins in two ways:
 * When it rejoins from quarantine, the joining bit is set and S_l is the
   first crossing of the clean run that allowed the rejoin.
 
+A write that leaves the enable set is no enable and does not restart joining.
+
 The joining bit clears only when K - S_l reaches 1,024. Until then every
 accept is checked against S_l, whatever accepts included the link before it,
 so no window of a live link reaches a row written before S_l. A window that
@@ -237,24 +243,27 @@ of these holds:
   disables this cause),
 * software sets the force-quarantine bit.
 
-Each cause is shown in the link status until the link rejoins. The clean run
-counts consecutive clean crossings and saturates at 65,535. It restarts at
-zero on an errored crossing and on a write that changes the arrival delay.
+Each cause is shown in the link status until the link rejoins, including a
+cause whose condition comes to hold while the link is quarantined. The clean
+run counts consecutive clean crossings and saturates at 65,535. It restarts
+at zero on an errored crossing and on a write that changes the arrival delay.
 
 A quarantined link is tested for rejoin only at strobes. At each strobe, after
 the row that the strobe closes has been scored, the link rejoins when
 force-quarantine is clear, auto-rejoin is set and the clean run has reached the
 rejoin count (a count of zero acts as one). These fields are taken as in force
-before the strobe's own cycle (see Requests that meet). A strobe whose row
-sets a cause does not rejoin the link. A write of ``LINK_STUCK``,
-``LINK_CTRL`` or ``LINK_HEALTH`` between strobes never rejoins a link by
+before the strobe's own cycle (see Requests that meet). A strobe after whose
+row a cause's condition holds (the stuck limit reached by missing crossings,
+or the score at the error limit) does not rejoin the link. A write of
+``LINK_STUCK``, ``LINK_CTRL`` or ``LINK_HEALTH`` between strobes never rejoins a link by
 itself, so a rejoin count lowered below the clean run, a released force or a
 newly set auto-rejoin takes effect at the next strobe. At the rejoin the score
 and the causes clear. Because the score saturates at the limit and clears at
-the rejoin, the clean run alone decides when a link comes back.
+the rejoin, the clean run decides when a link comes back.
 
-Clearing a link's enable clears its quarantine, causes, score, clean run and
-joining bit. The arrival delay can be changed only while the link is disabled
+Clearing a link's enable clears its quarantine, causes and joining bit.
+While a link is disabled, its score, clean run and run of missing crossings
+are zero. The arrival delay can be changed only while the link is disabled
 or quarantined and none of its events still waits for its window to be read
 (``LINK_CTRL`` below gives the rule). A quarantined link whose delay changes
 rejoins only after a whole clean run of rows written under the new delay, so
@@ -300,8 +309,15 @@ queue entries that it has not yet passed. Per-link busy is high while the
 occupancy is at or above the link busy level (ten by default). Combined busy
 is high while any active link is busy, while the accept queue holds at least
 the queue busy level of entries (twelve by default), while the global enable
-is clear, and during reset. The trigger is expected to stop accepts within
-four crossings of busy, which the queue's remaining entries absorb.
+is clear, and during reset.
+
+An accept sampled in cycle t that brings the accept queue to the queue busy
+level raises ``busy_o`` in cycle t + 1, wherever in its crossing the accept
+falls. An accept that brings an active link's occupancy to the link busy
+level raises that link's bit of ``link_busy_o``, and ``busy_o``, in cycle
+t + 1 as well. The trigger may send 16 less the queue busy level accepts
+(four at the default level), counted from the cycle in which ``busy_o`` rises
+and including it, and none of them finds the queue full.
 
 Scheduling
 ~~~~~~~~~~
@@ -329,8 +345,11 @@ all of the following hold:
   granted.
 
 A link is therefore granted again two cycles after its previous grant at the
-earliest, and one backlogged link keeps its pipeline busy without an idle
-cycle between its events whenever W <= C.
+earliest. One backlogged link keeps its pipeline busy without an idle cycle
+between its events whenever W <= C and its record FIFO has room for the
+fragments granted within the pipeline's latency. That holds in every build
+with 64-word record FIFOs. With 32-word record FIFOs a lone link can wait for
+record room.
 
 A link with an event in a feeder, or with channels between a feeder and its
 packer, is bound to that pipeline and is granted only to the same feeder. Its
@@ -355,7 +374,9 @@ link in that time spends that link's credit, and the waiting link has credit
 at the latest from the start of the next round. When every link is
 backlogged and the pipelines are the bottleneck, each link's share of the
 link events must be within 5% of its weight's share of the total weight, on
-one pipeline and on two.
+one pipeline and on two. The shares hold over whole rounds. A link that is
+idle when a round starts keeps its weight of credit until that round ends, so
+it can be up to its weight ahead in the round in which its backlog begins.
 
 Reconstruction
 --------------
@@ -641,8 +662,9 @@ The APB4 slave answers every transfer with at least one wait state: PREADY is
 low in the first access cycle. Byte addresses are given. A transfer answers
 PSLVERR, and writes nothing, when the address is unmapped, when it writes a
 read-only register, when a write has a PSTRB other than 0xF, or when a rule
-below refuses it. A read of a counter returns its value before any increment
-in the same cycle.
+below refuses it. Bits outside the listed fields read zero and ignore writes.
+A read of a counter returns its value before any increment in the same
+cycle.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -678,6 +700,8 @@ Offset   Name            Access  Reset          Fields
 
 (1) W resets to 7, or to M when M is below 7 (0xFD05 or 0xFD06).
 
+A write of ``ORBIT`` below 16 is refused, so the orbit is never shorter than
+an arrival delay.
 A write of ``BANKn_WINDOW`` with W outside 5 to M is refused. A write of
 ``COEF_CMD`` is refused when the command is not 1 or 2, the link is not below
 L, the channel is not below C, or the bank is not idle. A load holds PREADY
@@ -715,9 +739,13 @@ Offset   Name            Access  Reset         Fields
 0x2C     RAW_DROPPED     RO      0             channels whose raw samples were dropped
 =======  ==============  ======  ============  ==================================================
 
-A write of ``LINK_CTRL`` that changes the arrival delay has three more wait
-states than other transfers, so PREADY is high in its fifth access cycle. The
-write is refused, and writes no field, unless both of these hold:
+The clean-since crossing in ``LINK_CLEAN`` reads zero after reset and keeps
+its value while the link is disabled.
+
+A write of ``LINK_CTRL`` whose delay field differs from the link's arrival
+delay has three more wait states than other transfers, whether it is taken or
+refused, so PREADY is high in its fifth access cycle. Such a write is refused,
+and writes no field, unless both of these hold:
 
 * the link is disabled or quarantined in each of the first four access
   cycles, where the state in a cycle is the one left by the writes completed
@@ -748,11 +776,14 @@ Counters
 
 Counters are 32 bits wide and wrap. Writing 1 to ``CTRL`` bit 1 clears every
 counter in that cycle, and an increment in the same cycle is lost.
-``BUSY_XINGS`` increments at every strobe at which the link's busy is high.
+``BUSY_XINGS`` increments at every strobe for which the link's bit of
+``link_busy_o`` is high in the cycle after the strobe.
 A fragment counts in ``EVENTS`` when it is completed in the output buffer,
 before it is sent. A counter or sticky bit changes within four cycles of the
 port event that causes it, and a read returns the value of the first access
-cycle.
+cycle. ``LINK_STATUS``, ``LINK_CLEAN`` and ``LIVE`` follow a strobe or a write
+within four cycles. ``STATUS``, ``SWAP_CTRL`` and ``BANK_COUNT`` show an
+accept (queue level, count, active bank, arm) within eight cycles.
 
 Errors
 ------

@@ -28,7 +28,8 @@ Measurement
 -----------
 
 Accepts come from a Poisson process with a mean of one accept every 40
-crossings (320 cycles). The timing model stops accepts four crossings after
+crossings (320 cycles). Every accept names the crossing 100 crossings before
+its own, so the rows of its window are in the ring when it arrives. The timing model stops accepts four crossings after
 busy rises. Every link is enabled with an arrival delay of 0 to 3 crossings.
 Both coefficient banks hold weights solved for W = 7, and a swap is armed for
 the event ID of the middle planned accept, so that every run has events of both banks.

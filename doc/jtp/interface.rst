@@ -93,6 +93,10 @@ All links and the global enable are off after reset.
 The first cycle after reset ends can carry an APB access, a strobe, a frame or
 an accept, and each is handled normally.
 
+A reset drops ``m_axis_tvalid_o`` at once, also while a word is held with
+TREADY low, so a packet in flight ends without TLAST. The DAQ must be reset
+with the block, or discard words up to the next header.
+
 Crossings and strobes
 ---------------------
 
@@ -112,9 +116,9 @@ and increments the timing-error counter.
 
 A strobe in the cycle right after a strobe that opened a crossing is ignored.
 It opens no crossing, closes no interval and announces no event ID, and it
-counts as a timing error. The next strobe is judged against the strobe before
-it, so of strobes in three consecutive cycles the first and the third are
-taken.
+counts as a timing error. The next strobe is judged against the last strobe
+that opened a crossing, and an ignored strobe cuts no crossing, so of strobes
+in three consecutive cycles the first and the third are taken.
 
 Strobe and accept BCIDs must be below the orbit length.
 
@@ -171,7 +175,7 @@ Each link has an arrival delay d (0 to 7 crossings). A frame that arrives in
 the interval of K belongs to crossing K − d. When the next strobe closes the
 interval, the link writes one row for crossing K − d into its ring slot
 (K − d) mod 512. Frames before the first strobe after reset belong to no
-interval and are ignored. The row holds:
+interval and write no row, but they count in ``FRAMES``. The row holds:
 
 * the towers of the first frame of the interval, its frame-error flag, and a
   BCID-mismatch bit when the frame's BCID byte differs from the low byte of
@@ -504,8 +508,7 @@ fragments.
 Busy
 ~~~~
 
-``busy_o`` is high during reset and while any of these holds, following each
-condition within three cycles:
+``busy_o`` is high during reset and while any of these holds:
 
 * the global enable is clear,
 * the queue holds at least the queue busy level of entries (twelve by
@@ -513,8 +516,12 @@ condition within three cycles:
 * the oldest entry is not expired and K − a is at least 512 less the age
   margin (64 by default) for its crossing a.
 
-The trigger is expected to stop accepts within four crossings of busy, which
-the remaining queue entries absorb.
+An accept sampled in cycle t that brings the queue to the queue busy level
+raises ``busy_o`` in cycle t + 1, wherever in its crossing the accept falls.
+``busy_o`` follows the other conditions, and falls, within three cycles. The
+trigger may send 16 less the queue busy level accepts (four at the default
+level), counted from the cycle in which ``busy_o`` rises and including it,
+and none of them finds the queue full.
 
 Registers
 ---------
@@ -524,7 +531,8 @@ access cycle and high in the second, in which the transfer completes. A read
 returns the value of the first access cycle. A transfer answers PSLVERR, and
 writes nothing, when the address is unmapped, when it writes a read-only
 register, when a write has a PSTRB other than 0xF, or when a rule below
-refuses it. Refusal rules are judged in the completing cycle unless stated
+refuses it. Bits outside the listed fields read zero and ignore writes.
+Refusal rules are judged in the completing cycle unless stated
 otherwise. Writes take effect at the end of the completing cycle, and frames,
 strobes and accepts in the completing cycle or later see the new value.
 

@@ -40,7 +40,8 @@ fixed-point optimal filtering, and sends one fragment per live link on a
 - Deficit round robin scheduling with per-link weights into two filter
   pipelines. A link can hold a second grant on its own feeder while the first
   event is still read, so one backlogged link streams into its pipeline
-  without an idle cycle when W <= C.
+  without an idle cycle when W <= C and its record FIFO has room, which
+  64-word record FIFOs always give.
 - Optimal filtering as the reference documents describe it: amplitude and
   phase as weighted sums, reciprocal by table, interpolation and one
   Newton-Raphson step, quality factor, parabolic phase correction and
