@@ -54,6 +54,7 @@ module sch_jtp_timing
   localparam logic [JTP_XING_W-1:0] ExpireCrossings = JTP_XING_W'(JTP_EXPIRE_AGE);
   localparam int unsigned LeadW = JTP_ALIGN_W + 1;
   localparam logic [LeadW-1:0] LeadFar = '1;
+  localparam logic [JTP_QCOUNT_W-1:0] QueueDepth = JTP_QCOUNT_W'(JTP_ACCEPT_DEPTH);
 
   typedef struct packed {
     logic [JTP_XING_W-1:0] crossing;
@@ -159,6 +160,13 @@ module sch_jtp_timing
   logic [JTP_XING_W-1:0] busy_crossing;
   logic [JTP_XING_W-1:0] head_age;
   logic head_old;
+  logic [JTP_QCOUNT_W-1:0] busy_level;
+  logic [JTP_QCOUNT_W-1:0] level_ahead;
+  logic [JTP_QCOUNT_W-1:0] level_next;
+  logic busy_ahead;
+  logic busy_next;
+  logic queue_busy;
+  logic [JTP_QCOUNT_W-1:0] level_after_accept;
   logic busy_q;
 
   events_t events_q;
@@ -474,12 +482,22 @@ module sch_jtp_timing
   assign head_age      = busy_crossing - head.crossing;
   assign head_old      = head_age >= JTP_XING_W'(JTP_RING_DEPTH);
 
+  // The level counts the accept in stage a and the one on the port, so busy rises in the cycle
+  // after the accept that reaches the busy level. Both compares are made ahead and the port only
+  // selects one, to keep the input path short. A port accept that will find the queue full adds
+  // nothing.
+  assign busy_level    = ctrl_i.queue_busy_level;
+  assign level_ahead   = queue_level + JTP_QCOUNT_W'(accept_queued);
+  assign level_next    = level_ahead + JTP_QCOUNT_W'(level_ahead != QueueDepth);
+  assign busy_ahead    = level_ahead >= busy_level;
+  assign busy_next     = level_next >= busy_level;
+  assign queue_busy    = accept_i ? busy_next : busy_ahead;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b1;
     end else begin
-      busy_q <= !ctrl_i.enable || queue_level >= ctrl_i.queue_busy_level ||
-                (head_valid && !head.expired && head_old);
+      busy_q <= !ctrl_i.enable || queue_busy || (head_valid && !head.expired && head_old);
     end
   end
 
@@ -540,6 +558,18 @@ module sch_jtp_timing
 
   // an entry on its way in holds its reservation
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_valid |-> queue_level != '0);
+
+  // busy is high while the accept that brings the queue to the busy level still reserves its
+  // entry, and never lags the level
+  assign level_after_accept = queue_level + 1'b1 - JTP_QCOUNT_W'(head_pop_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept_queued && level_after_accept >= busy_level && $stable(
+      busy_level
+  ) |-> busy_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_level >= busy_level && $stable(
+      busy_level
+  ) |-> busy_o);
 
   // ALIGN must hold while enabled, or crossings would be skipped with no expiry
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.enable |-> $stable(ctrl_i.align));

@@ -22,7 +22,6 @@ ROWS = 12
 TOWER_MAX = 1023
 TOWERS_W = 120
 COUNTER_LAG = 4
-BUSY_LAG = 3
 
 # packed structs of sch_jtp_pkg, most significant field first
 LINK_CTRL = [
@@ -915,7 +914,8 @@ class TimingBench:
         self.pops = []
         self.lost_pending = False
         self.busy_seen = {}
-        self.snapshots = {}
+        self.busy_last = None
+        self.accept_fate = None
 
         # generator's view of the port
         self.gen_bcid = self.rng.randrange(self.ctrl["orbit"])
@@ -1015,8 +1015,12 @@ class TimingBench:
                 if (self.crossing - entry.fields["crossing"]) % XING_MOD >= EXPIRE_AGE:
                     entry.expire(cycle + 2, cycle + 2)
 
+        self.accept_fate = None
+        if port["accept"] and not ctrl["enable"]:
+            self.accept_fate = "ignored"
         if port["accept"] and ctrl["enable"]:
             held = len(self.queued) - bisect.bisect_right(self.pops, cycle)
+            self.accept_fate = "taken"
             if held >= QUEUE_DEPTH:
                 self.lost_pending = True
                 self.counts["accept_lost"].expect(cycle)
@@ -1065,22 +1069,42 @@ class TimingBench:
             if not started:
                 entry.expire(cycle + 2, cycle + 1)
 
-    def busy_condition(self, ctrl):
-        if not ctrl["enable"]:
-            return 1
+    def busy_state(self, ctrl):
+        """The busy conditions of this cycle, before its own accept."""
         # the entry that the readout takes in this cycle still counts
         held = len(self.queued) - bisect.bisect_left(self.pops, self.cycle)
-        if held >= ctrl["queue_busy_level"]:
-            return 1
+        aged = 0
         head = self.head_seen
         if head is not None:
             expired = head.expired_at(self.cycle)
             age = (self.crossing - head.fields["crossing"]) % XING_MOD
             old = age + ctrl["age_margin"] >= RING_DEPTH
             if expired is None:
-                return None if old else 0
-            return int(old and not expired)
-        return 0
+                aged = None if old else 0
+            else:
+                aged = int(old and not expired)
+        return {"enable": ctrl["enable"], "held": held, "level": ctrl["queue_busy_level"], "aged": aged}
+
+    @staticmethod
+    def busy_expected(state, fate):
+        """busy_o in the cycle after the state, with the accept of the state's cycle counted at
+        once, or None when it may be either."""
+        if state is None:
+            return None
+        if not state["enable"]:
+            return 1
+
+        # An accept that the enable's fall turns away may still count for that one cycle, because
+        # busy rises for the enable a cycle later anyway.
+        held = state["held"]
+        taken = min(held + 1, QUEUE_DEPTH)
+        counts = {"ignored": {held, taken}, "taken": {taken}}.get(fate, {held})
+        reached = {count >= state["level"] for count in counts}
+        if reached == {True} or state["aged"] == 1:
+            return 1
+        if reached == {False} and state["aged"] == 0:
+            return 0
+        return None
 
     def check_head(self):
         dut = self.dut
@@ -1181,20 +1205,18 @@ class TimingBench:
             self.stats["closes"] += 1
             self.stats["invalid"] += int(not expected["record_valid"])
 
-        # busy follows its conditions within three cycles; a snapshot holds the port events of the
-        # cycle before it, and the readout's take of its own cycle is not yet in it
+        # busy follows the conditions of the cycle before, whose accept already counts
         busy = read(dut.busy_o)
         self.busy_seen[cycle] = busy
-        self.snapshots[cycle] = self.busy_condition(self.ctrl)
-        window = [self.snapshots.get(c, -1) for c in range(cycle - BUSY_LAG + 1, cycle + 1)]
-        if window[0] is not None and all(value == window[0] for value in window):
-            if window[0] != -1:
-                head = self.queue[0].fields if self.queue else None
-                assert busy == window[0], (
-                    f"cycle {cycle}: busy {busy} != {window[0]}, head {head}, "
-                    f"level {read(dut.queue_count_o)}, control {self.ctrl}"
-                )
-                self.stats["busy_checks"] += 1
+        expected = self.busy_expected(self.busy_last, self.accept_fate)
+        if expected is not None:
+            head = self.queue[0].fields if self.queue else None
+            assert busy == expected, (
+                f"cycle {cycle}: busy {busy} != {expected}, conditions {self.busy_last}, accept "
+                f"{self.accept_fate}, head {head}, level {read(dut.queue_count_o)}"
+            )
+            self.stats["busy_checks"] += 1
+        self.busy_last = self.busy_state(self.ctrl)
         assert read(dut.queue_count_o) <= QUEUE_DEPTH
 
         # counter events
@@ -1464,6 +1486,52 @@ async def timing_long_disable(dut):
 
 
 @cocotb.test()
+async def timing_busy_allowance(dut):
+    """A trigger that sends no more than 16 - level accepts from the cycle in which busy rises
+    loses none, wherever in their crossings the accepts fall, and the next accept is lost."""
+    rng = random.Random(int(cocotb.plusargs.get("bench_seed", "1")) + 400)
+    bench = TimingBench(dut, rng.randrange(1 << 16))
+    bench.ctrl["enable"] = 1
+    await reset(dut, bench.idle_inputs())
+    await bench.crossings(4, pop_rate=1.0)
+
+    rounds = [(PERIOD - 1, then) for then in range(PERIOD)]
+    rounds += [(rng.randrange(PERIOD), rng.randrange(PERIOD)) for _ in range(4)]
+    for level in (12, 4, 16):
+        bench.ctrl["queue_busy_level"] = level
+        for first, then in rounds:
+            # the accepts up to the busy level at one offset of their crossings, the later ones at
+            # another, one a crossing, with the queue never taken from
+            sent = []
+            rise = None
+            after_rise = 0
+            while after_rise <= QUEUE_DEPTH - level:
+                offset = first if len(sent) < level else then
+                strobe = bench.next_strobe()
+                for cycle in range(PERIOD):
+                    accept = bench.make_accept(0) if cycle == offset else None
+                    await bench.step(strobe=strobe if cycle == 0 else None, accept=accept)
+                    if rise is None and bench.busy_seen[bench.cycle - 1]:
+                        rise = bench.cycle - 1
+                    if accept is not None:
+                        sent.append(bench.cycle - 1)
+                        after_rise += int(rise is not None)
+
+            # every accept but the last is queued
+            await bench.step()
+            queued = [cycle for cycle in sent if cycle in set(bench.queued)]
+            assert queued == sent[:-1], (
+                f"level {level}, offsets {first} {then}: {len(queued)} of {len(sent)} accepts "
+                f"queued, busy from cycle {rise}, accepts in {sent}"
+            )
+
+            # empty the queue until busy falls
+            await bench.crossings(6, pop_rate=1.0)
+            assert not bench.busy_seen[bench.cycle - 1]
+    bench.final()
+
+
+@cocotb.test()
 async def timing_enabled_late(dut):
     await timing_run(dut, int(cocotb.plusargs.get("bench_seed", "1")), enable_first=False)
 
@@ -1517,7 +1585,7 @@ def test_jtp_timing(links, monkeypatch):
         file_list=None,
         extra_sources=sources("sch_jtp_accept_queue.sv", "sch_jtp_timing.sv")
         + [ROOT / "dv" / "jtp" / "tb" / "sch_jtp_timing_tb.sv"],
-        testcase=["timing_enabled_late", "timing_enabled_at_reset"]
+        testcase=["timing_enabled_late", "timing_enabled_at_reset", "timing_busy_allowance"]
         + (["timing_long_run"] if links == 16 else []),
         plusargs=[f"+bench_seed={links}"],
     )
