@@ -518,6 +518,8 @@ Busy
 
 An accept sampled in cycle t that brings the queue to the queue busy level
 raises ``busy_o`` in cycle t + 1, wherever in its crossing the accept falls.
+An accept counts before a take in its own cycle, so with the queue one entry
+below the level such a pair can raise ``busy_o`` for one cycle.
 ``busy_o`` follows the other conditions, and falls, within three cycles. The
 trigger may send 16 less the queue busy level accepts (four at the default
 level), counted from the cycle in which ``busy_o`` rises and including it,
