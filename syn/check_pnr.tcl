@@ -42,6 +42,9 @@ if {[file readable $spef]} {
 }
 set_propagated_clock [all_clocks]
 
+# the output load that syn/constraint.sdc leaves to the checks, for setup only
+set_load -max 4 [all_outputs]
+
 # area and cells
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]

@@ -20,12 +20,12 @@ set_output_delay -clock clk -network_latency_included -max \
   [expr {0.20 * $clk_period - $clk_latency}] [all_outputs]
 set_output_delay -clock clk -network_latency_included -min [expr {-$clk_latency}] [all_outputs]
 
-# Inputs come from a small buffer, and outputs drive a few gate inputs of the neighbour. The load
-# is set for setup only, so hold is checked with the outputs unloaded, which is faster and so the
-# harder case. With the load on both, hold repair on the outputs of the scheduler unit ran into the
-# resizer's buffer limit.
+# Inputs come from a small buffer. The outputs carry no load here, because with any load on them
+# (1 or 4 fF, for setup alone or for both checks) hold repair on the registered outputs of the
+# scheduler unit stopped at the resizer's buffer limit in clock tree synthesis, where the unloaded
+# outputs needed 82 buffers. syn/timing.tcl and syn/check_pnr.tcl put 4 fF on every output for
+# setup, and hold is checked unloaded, which is the harder case.
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
-set_load -max 4 [all_outputs]
 
 # In the block tops the reset port reaches only the reset synchronizer, whose flops are cleared and
 # released asynchronously by design, so that path is not timed. A unit laid out alone takes the

@@ -1,6 +1,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# the output load that syn/constraint.sdc leaves to the checks, for setup only
+set_load -max 4 [all_outputs]
+
 # Recovery and removal are timed only after buffering below, because synthesis leaves the
 # synchronized reset on one flop output with thousands of loads.
 set sta_recovery_removal_checks_enabled 0
