@@ -152,9 +152,13 @@ report_modules "worst path of each module, unbuffered" $fanout_limit
 
 # Synthesis leaves high-fanout nets on a single gate, such as the crossing tick with about 170 loads
 # on one inverter. The flow puts buffer trees on them after placement, so repair_design does the
-# same here before the timing that decides, and both results are reported.
+# same here before the timing that decides, and both results are reported. Without placement it
+# builds the trees only with -pre_placement, and otherwise finds the violations and inserts no
+# buffer. The ports are buffered first, as in global placement, because a net driven by a port is
+# not repaired. The reset of a unit built alone reaches about 400 clear pins from its port.
 set_max_fanout 24 [current_design]
-repair_design
+buffer_ports
+repair_design -pre_placement
 set buffered_wns [worst_slack -max]
 puts [format "worst slack after buffering: %.1f ps" $buffered_wns]
 puts [format "total negative slack after buffering: %.1f ps" [total_negative_slack -max]]
