@@ -28,6 +28,7 @@ module sch_accept_queue
 
     // reserved level
     output logic [LevelW-1:0] level_o,
+    output logic [LevelW-1:0] level_next_o,
     output logic full_o
 );
 
@@ -77,6 +78,7 @@ module sch_accept_queue
   logic [SCH_QPTR_W-1:0] tail;
   logic [SCH_QPTR_W-1:0] stored;
   logic [LevelW-1:0] level;
+  logic [LevelW-1:0] level_next;
   logic [Links-1:0] passed;
   logic release_tail;
 
@@ -89,6 +91,15 @@ module sch_accept_queue
 
   assign stored = head - tail;
   assign release_tail = (stored != '0) && (&passed);
+
+  always_comb begin
+    level_next = level;
+    if (reserve_i && !release_tail) begin
+      level_next = level + 1'b1;
+    end else if (release_tail && !reserve_i) begin
+      level_next = level - 1'b1;
+    end
+  end
 
   // pointers and level
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,11 +114,7 @@ module sch_accept_queue
       if (release_tail) begin
         tail <= tail + 1'b1;
       end
-      if (reserve_i && !release_tail) begin
-        level <= level + 1'b1;
-      end else if (release_tail && !reserve_i) begin
-        level <= level - 1'b1;
-      end
+      level <= level_next;
     end
   end
 
@@ -198,6 +205,7 @@ module sch_accept_queue
   assign expired_o = expired;
   assign head_o = head;
   assign level_o = level;
+  assign level_next_o = level_next;
   assign full_o = (level == Depth);
 
   // assertions

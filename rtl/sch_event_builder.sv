@@ -38,6 +38,7 @@ module sch_event_builder
     // busy
     input logic [3:0] busy_level_i,
     output logic busy_o,
+    output logic busy_next_o,
     output logic events_o
 );
 
@@ -140,6 +141,7 @@ module sch_event_builder
   // busy
   logic [SCH_QPTR_W-1:0] queue_pending;
   logic [SCH_QPTR_W-1:0] occupancy;
+  logic busy_next;
   logic busy_q;
 
   // queued or held events
@@ -391,16 +393,18 @@ module sch_event_builder
   // busy
   assign queue_pending = queue_wr_ptr_i - rd_ptr_q;
   assign occupancy = queue_pending + SCH_QPTR_W'(slots_used);
+  assign busy_next = occupancy >= SCH_QPTR_W'(busy_level_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b1;
     end else begin
-      busy_q <= occupancy >= SCH_QPTR_W'(busy_level_i);
+      busy_q <= busy_next;
     end
   end
 
   assign busy_o = busy_q;
+  assign busy_next_o = busy_next;
 
   // queued or held events
   always_comb begin
@@ -472,5 +476,9 @@ module sch_event_builder
   // an event being copied or offered is still counted as held
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == Copy || event_ready_o |-> events_o);
+
+  // busy in the cycle after the occupancy reaches the level given
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   occupancy >= SCH_QPTR_W'(busy_level_i) |=> busy_o);
 
 endmodule

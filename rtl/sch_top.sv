@@ -84,6 +84,8 @@ module sch_top
   sch_desc_t [Links-1:0] event_desc;
   logic [Links-1:0] event_take;
   logic [Links-1:0] link_busy;
+  logic [Links-1:0] link_busy_next;
+  logic [3:0] link_busy_level;
   logic [Links-1:0] link_events;
 
   // scheduling
@@ -187,31 +189,32 @@ module sch_top
       .accept_t(sch_accept_t),
       .link_state_t(sch_link_state_t)
   ) u_trigger_sync (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .strobe_i       (strobe_i),
-      .strobe_bcid_i  (strobe_bcid_i),
-      .strobe_evid_i  (strobe_evid_i),
-      .accept_i       (accept_i),
-      .accept_bcid_i  (accept_bcid_i),
-      .accept_evid_i  (accept_evid_i),
-      .gctrl_i        (gctrl),
-      .swap_arm_i     (swap_arm),
-      .link_state_i   (link_state),
-      .link_busy_i    (link_busy),
-      .builder_ptr_i  (builder_ptr),
-      .commit_valid_i (commit_valid),
-      .commit_bank_i  (commit_bank),
-      .xing_tick_o    (xing_tick),
-      .xing_o         (xing),
-      .xing_bcid_o    (xing_bcid),
-      .queue_entry_o  (queue_entry),
-      .queue_expired_o(queue_expired),
-      .queue_split_o  (queue_split),
-      .queue_wr_ptr_o (queue_wr_ptr),
-      .busy_o         (busy_o),
-      .status_o       (sync_status),
-      .count_o        (global_count)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .strobe_i         (strobe_i),
+      .strobe_bcid_i    (strobe_bcid_i),
+      .strobe_evid_i    (strobe_evid_i),
+      .accept_i         (accept_i),
+      .accept_bcid_i    (accept_bcid_i),
+      .accept_evid_i    (accept_evid_i),
+      .gctrl_i          (gctrl),
+      .swap_arm_i       (swap_arm),
+      .link_state_i     (link_state),
+      .link_busy_next_i (link_busy_next),
+      .builder_ptr_i    (builder_ptr),
+      .commit_valid_i   (commit_valid),
+      .commit_bank_i    (commit_bank),
+      .xing_tick_o      (xing_tick),
+      .xing_o           (xing),
+      .xing_bcid_o      (xing_bcid),
+      .queue_entry_o    (queue_entry),
+      .queue_expired_o  (queue_expired),
+      .queue_split_o    (queue_split),
+      .queue_wr_ptr_o   (queue_wr_ptr),
+      .link_busy_level_o(link_busy_level),
+      .busy_o           (busy_o),
+      .status_o         (sync_status),
+      .count_o          (global_count)
   );
 
   assign link_busy_o = link_busy;
@@ -286,8 +289,9 @@ module sch_top
         .event_ready_o  (event_ready[l]),
         .event_desc_o   (event_desc[l]),
         .event_take_i   (event_take[l]),
-        .busy_level_i   (gctrl.link_busy_level),
+        .busy_level_i   (link_busy_level),
         .busy_o         (link_busy[l]),
+        .busy_next_o    (link_busy_next[l]),
         .events_o       (link_events[l])
     );
   end

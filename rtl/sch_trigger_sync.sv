@@ -22,7 +22,7 @@ module sch_trigger_sync
     input sch_global_ctrl_t gctrl_i,
     input logic swap_arm_i,
     input link_state_t [Links-1:0] link_state_i,
-    input logic [Links-1:0] link_busy_i,
+    input logic [Links-1:0] link_busy_next_i,
 
     // queue readers and fragment completion
     input logic [Links-1:0][SCH_QPTR_W-1:0] builder_ptr_i,
@@ -41,6 +41,7 @@ module sch_trigger_sync
     output logic [SCH_QPTR_W-1:0] queue_wr_ptr_o,
 
     // busy, status and counters
+    output logic [3:0] link_busy_level_o,
     output logic busy_o,
     output sch_sync_status_t status_o,
     output sch_global_count_t count_o
@@ -52,6 +53,8 @@ module sch_trigger_sync
   localparam int unsigned LevelW = $clog2(SCH_ACCEPT_DEPTH + 1);
   localparam int unsigned PopW = $clog2(SCH_MAX_LINKS + 1);
   localparam int unsigned CommitW = $clog2(SCH_MAX_PIPES + 1);
+  localparam int unsigned FlightW = 3;
+  localparam logic [LevelW-1:0] QueueDepth = LevelW'(SCH_ACCEPT_DEPTH);
   localparam int unsigned MinWindow = 5;
 
   // Bits are counted in groups of four and then added as a tree, which keeps the adder depth at
@@ -145,8 +148,15 @@ module sch_trigger_sync
 
   // queue
   logic [LevelW-1:0] queue_level;
+  logic [LevelW-1:0] queue_level_next;
   logic queue_full;
   logic queue_busy;
+
+  // busy
+  logic accept_next_queued;
+  logic [LevelW-1:0] queue_level_ahead;
+  logic queue_busy_next;
+  logic [FlightW-1:0] accepts_in_flight;
   logic [Links-1:0] link_active;
   logic busy_q;
 
@@ -374,6 +384,7 @@ module sch_trigger_sync
       .split_o      (queue_split_o),
       .head_o       (queue_wr_ptr_o),
       .level_o      (queue_level),
+      .level_next_o (queue_level_next),
       .full_o       (queue_full)
   );
 
@@ -453,11 +464,25 @@ module sch_trigger_sync
 
   assign queue_busy = queue_level >= gctrl_qq.queue_busy_level;
 
+  // Busy is registered from the next queue level and the accept on accept_i, so an accept raises
+  // it in the next cycle. An accept is queued in the cycle after it arrives unless the queue is
+  // full by then.
+  assign accept_next_queued = accept_i && gctrl_q.enable && (queue_level_next != QueueDepth);
+  assign queue_level_ahead = queue_level_next + LevelW'(accept_next_queued);
+  assign queue_busy_next = queue_level_ahead >= gctrl_q.queue_busy_level;
+
+  // Builders count queue entries only, so the accepts taken and not yet written to the queue
+  // lower the link busy level that they compare with.
+  assign accepts_in_flight = FlightW'(accept_next_queued) + FlightW'(accept_queued) +
+                             FlightW'(locate_valid) + FlightW'(admit_valid);
+  assign link_busy_level_o = (4'(accepts_in_flight) >= gctrl_i.link_busy_level) ? '0 :
+                             gctrl_i.link_busy_level - 4'(accepts_in_flight);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b1;
     end else begin
-      busy_q <= !gctrl_qq.enable || queue_busy || |(link_active & link_busy_i);
+      busy_q <= !gctrl_qq.enable || queue_busy_next || |(link_active & link_busy_next_i);
     end
   end
 
@@ -485,7 +510,7 @@ module sch_trigger_sync
     end
   end
 
-  // amplitude minimum and link busy level are used elsewhere
+  // amplitude minimum is used elsewhere, and the link busy level is taken from gctrl_i
   logic unused_gctrl;
   assign unused_gctrl = ^{gctrl_qq.amp_min, gctrl_qq.link_busy_level};
 
@@ -523,5 +548,27 @@ module sch_trigger_sync
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    admit_valid && admit_entry.window_lost |->
                    !push_entry.evid_jump && !push_entry.strobe_error);
+
+  // busy in the cycle after the accept that brings the queue to its busy level
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_next_queued |=> accept_queued);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !accept_next_queued |=> !accept_queued);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept_queued && 32'(queue_level) + 1 >= 32'(gctrl_qq.queue_busy_level) |->
+                   busy_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !busy_o |->
+                   32'(queue_level) + 32'(accept_queued) < 32'(gctrl_qq.queue_busy_level));
+
+  // an active link's busy reaches combined busy in the cycle that it rises
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   |(link_active & link_busy_next_i) |=> busy_o);
+
+  // an accept lowers the link busy level in its own cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept_next_queued && gctrl_i.link_busy_level != '0 |->
+                   link_busy_level_o < gctrl_i.link_busy_level);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(link_busy_level_o) + 32'(accepts_in_flight) >=
+                   32'(gctrl_i.link_busy_level));
 
 endmodule

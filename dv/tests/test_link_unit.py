@@ -763,7 +763,7 @@ class SyncBench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.links = len(dut.link_busy_i)
+        self.links = len(dut.link_busy_next_i)
         self.pipes = len(dut.commit_valid_i)
         self.model = SyncModel(self.links)
         self.cycle = 0
@@ -808,6 +808,7 @@ class SyncBench:
         self.accept_cycles = set()
         self.expired_checks = 0
         self.quiet_checks = 0
+        self.busy_checks = 0
         self.level_before = 0
         assert len(dut.gctrl_i) == width(GLOBAL_CTRL)
         assert len(dut.status_o) == width(SYNC_STATUS)
@@ -823,7 +824,7 @@ class SyncBench:
             "gctrl_i": pack(GLOBAL_CTRL, self.gctrl),
             "swap_arm_i": 0,
             "link_state_i": 0,
-            "link_busy_i": 0,
+            "link_busy_next_i": 0,
             "builder_ptr_i": 0,
             "commit_valid_i": 0,
             "commit_bank_i": 0,
@@ -859,9 +860,9 @@ class SyncBench:
             self.arm_cycles.append(cycle)
             self.arm_pending = False
 
-        # link state, whose joining bit only the ingress clears
+        # link state, whose joining bit only the ingress clears, and the builders' next busy
         dut.link_state_i.value = pack_array(LINK_STATE, self.states)
-        dut.link_busy_i.value = self.link_busy
+        dut.link_busy_next_i.value = self.link_busy
 
         # the accept of the last cycle takes the configuration and arm from before its own
         # cycle, the crossing from strobes up to its cycle, and the link state of this cycle
@@ -988,10 +989,30 @@ class SyncBench:
         for name, value in unpack(GLOBAL_COUNT, read(dut.count_o)).items():
             self.counts[name] += value
 
-        # busy is registered, so it follows the level of the cycle before
         status = unpack(SYNC_STATUS, read(dut.status_o))
-        level_before = self.level_before
         self.level_before = status["queue_level"]
+
+        # Busy is registered. It rises in the cycle after an accept that brings the queue to its
+        # busy level, and in the cycle after an active link's builder raises its next busy.
+        active = 0
+        for link, state in enumerate(self.states):
+            active |= state["active"] << link
+        busy = read(dut.busy_o)
+        if active & self.link_busy:
+            assert busy, f"cycle {cycle}: busy low after link busy {self.link_busy:#x}"
+        # the configuration reaches busy two cycles after reset
+        if self.exact_level and cycle > 2:
+            history = self.gctrl_history
+            reserved = self.level
+            if self.pending_accept is not None and history[1]["enable"] and reserved < QUEUE_DEPTH:
+                reserved += 1
+            expected = (
+                not history[0]["enable"]
+                or reserved >= history[1]["queue_busy_level"]
+                or bool(active & self.link_busy)
+            )
+            assert busy == int(expected), f"cycle {cycle}: busy {busy} with {reserved} accepts reserved"
+            self.busy_checks += 1
 
         quiet = (
             cycle - self.last_strobe_cycle > 3
@@ -1018,17 +1039,15 @@ class SyncBench:
         if self.exact_level:
             assert status["queue_level"] == self.level
 
-        # busy
-        active = 0
-        for link, state in enumerate(self.states):
-            active |= state["active"] << link
-        busy = (
+        # busy, and the link busy level with no accept in flight
+        expected = (
             not self.gctrl["enable"]
-            or level_before >= self.gctrl["queue_busy_level"]
+            or status["queue_level"] >= self.gctrl["queue_busy_level"]
             or bool(active & self.link_busy)
         )
-        assert read(dut.busy_o) == int(busy)
+        assert busy == int(expected)
         assert status["queue_busy"] == int(status["queue_level"] >= self.gctrl["queue_busy_level"])
+        assert read(dut.link_busy_level_o) == self.gctrl["link_busy_level"]
 
         # expired bits and split delays of entries that some builder has not passed
         expired = read(dut.queue_expired_o)
@@ -1160,7 +1179,7 @@ async def sync_accepts(dut):
     assert any(entry["strobe_error"] for _, entry in bench.pushed)
     assert any(entry["accepts_lost"] for _, entry in bench.pushed)
     assert bench.bank_count == [0, 0]
-    assert bench.expired_checks > 0
+    assert bench.expired_checks > 0 and bench.busy_checks > 0
     dut._log.info(
         "entries %d, split delays lowered %d, quiet checks %d, expired checks %d, counts %s",
         len(bench.pushed),
@@ -1227,7 +1246,7 @@ async def sync_before_first_strobe(dut):
     assert not entries[19]["window_lost"] and model.late_marks > 0
     assert any(entry["evid_jump"] for entry in entries)
     assert bench.counts == model.counts, f"{bench.counts} != {model.counts}"
-    assert bench.bank_count == [0, 0]
+    assert bench.bank_count == [0, 0] and bench.busy_checks > 0
     dut._log.info("entries %d, window-lost %d, counts %s", len(entries), len(lost), model.counts)
 
 
