@@ -66,6 +66,7 @@ module sch_regs
   localparam int unsigned WindowDefault = (CFG.max_window < 7) ? CFG.max_window : 7;
   localparam logic [SCH_WIN_W-1:0] WindowReset = SCH_WIN_W'(WindowDefault);
   localparam int unsigned HoldCycles = 3;
+  localparam logic [SCH_BCID_W-1:0] OrbitMin = SCH_BCID_W'(16);
 
   // global offsets
   localparam logic [SCH_APB_AW-1:0] AddrId = 12'h000;
@@ -342,6 +343,7 @@ module sch_regs
         AddrOrbit: begin
           read_data[SCH_BCID_W-1:0] = gctrl_q.orbit;
           writable = 1'b1;
+          refused = pwdata_i[SCH_BCID_W-1:0] < OrbitMin;
         end
         AddrAmpMin: begin
           read_data[15:0] = gctrl_q.amp_min;
@@ -775,6 +777,7 @@ module sch_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) coef_cmd_o.valid |=> !coef_cmd_o.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) coef_cmd_o.valid |-> cmd_bank_idle);
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap_arm_o |=> !swap_arm_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gctrl_q.orbit >= OrbitMin);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (delay_write_o & ~$past(unlocked)) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) (delay_write_o & $past(held)) == '0);
