@@ -38,6 +38,7 @@ module sch_accept_queue_dut_formal
       .split_o      (),
       .head_o       (head_o),
       .level_o      (level_o),
+      .level_next_o (),
       .full_o       (full_o)
   );
 

@@ -64,6 +64,7 @@ module sch_event_builder_dut_formal
       .event_take_i   (event_take_i),
       .busy_level_i   (busy_level_i),
       .busy_o         (busy_o),
+      .busy_next_o    (),
       .events_o       ()
   );
 
