@@ -305,7 +305,9 @@ Busy
 ~~~~
 
 A link's occupancy is the number of its derandomizer slots in use plus the
-queue entries that it has not yet passed. Per-link busy is high while the
+queue entries that it has not yet passed. An accept counts in the occupancy of
+every link from the cycle after it is sampled, live for the link or not, until
+the link passes its entry. Per-link busy is high while the
 occupancy is at or above the link busy level (ten by default). Combined busy
 is high while any active link is busy, while the accept queue holds at least
 the queue busy level of entries (twelve by default), while the global enable
