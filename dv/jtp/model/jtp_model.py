@@ -401,6 +401,9 @@ class JtpModel:
         self.last_seen = None
         self.suppressed = 0
         self.undecided = 0
+        self.last_queued = None
+        self.busy_setting = None
+        self.level_held = None
 
     @property
     def enable(self) -> bool:
@@ -580,6 +583,7 @@ class JtpModel:
         kind = self.decode(address)
         if kind[0] == "rw":
             if address == REG_CTRL:
+                self.busy_setting = cycle
                 was = self.enable
                 if data & CTRL_CLEAR:
                     for counter in self.counters.values():
@@ -598,6 +602,7 @@ class JtpModel:
             elif address == REG_ALIGN:
                 self.align = data & 0xF
             elif address == REG_BUSY_LEVEL:
+                self.busy_setting = cycle
                 self.busy_level = data & 0x1F
                 self.age_margin = (data >> 16) & 0x1FF
             elif address == REG_SWAP_BCID:
@@ -928,6 +933,7 @@ class JtpModel:
             entry.processing = processing
         self.entries.append(entry)
         self.queue.append(entry)
+        self.last_queued = cycle
 
     # queue occupancy and the readout
     def full_words(self, entry: Entry) -> int:
@@ -1062,6 +1068,20 @@ class JtpModel:
         if high < self.busy_level and not any(aged):
             return False
         return None
+
+    def busy_required(self, cycle: int) -> bool:
+        # busy_o must be high in the cycle after an accept that leaves the queue at the busy level
+        # or above, and stays high while the queue certainly holds the level. A write of CTRL or
+        # BUSY_LEVEL shortly before lifts the requirement, because busy follows those within
+        # three cycles.
+        required = False
+        settled = self.busy_setting is None or cycle - 1 - self.busy_setting > SETTLE
+        if self.enable and settled and cycle - 1 in (self.last_queued, self.level_held):
+            low, _ = self.occupancy(cycle)
+            required = low >= self.busy_level
+        if required:
+            self.level_held = cycle
+        return required
 
     def on_word(self, cycle: int):
         self.transfers.append(cycle)

@@ -32,7 +32,8 @@ from jtp.tb.drivers import AxiSink, LinkDriver, RtMonitor, TimingDriver
 
 CLOCK_NS = 4
 
-# cycles a certain busy expectation must hold before the port is judged
+# cycles a certain busy expectation must hold before the port is judged, except after an accept
+# that brings the queue to the busy level, which must raise busy_o in the next cycle
 BUSY_LAG = 4
 
 
@@ -112,6 +113,7 @@ class JtpBench:
         self.rt = RtMonitor()
         self.busy_streak = (None, 0)
         self.busy_checks = 0
+        self.busy_late = None
         self.busy_history = []
         self.pending_busy_strobe = None
         self.crossing_index = {}
@@ -381,6 +383,11 @@ class JtpBench:
 
     # busy
     def check_busy(self, cycle: int, busy: int):
+        if self.model.busy_required(cycle):
+            self.busy_checks += 1
+            if not busy and self.busy_late != cycle - 1:
+                self.error(f"busy_o low although an accept brought the queue to the busy level ({self.model.describe_queue(cycle)})")
+            self.busy_late = cycle if not busy else None
         expected = self.model.busy_expectation(cycle)
         value, streak = self.busy_streak
         streak = streak + 1 if expected == value else 1
