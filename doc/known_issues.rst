@@ -87,10 +87,12 @@ feature is missing, and no data corruption or hang is known.
    * - Jet trigger processor: readout timing judged within bounds
      - The specification fixes that a fragment's ring reads start in the
        cycle after its take at one a cycle at most, that a counter follows
-       its event within four cycles and that ``busy_o`` follows its
-       conditions within three, and the system model of ``dv/jtp`` uses
-       these figures. It leaves open when the readout takes an entry, how
-       long the ring reads take, how many words the output holds beyond its
+       its event within four cycles, that ``busy_o`` rises in the cycle after
+       an accept that brings the queue to the queue busy level, and that it
+       follows its other conditions, and falls, within three cycles. The
+       system model of ``dv/jtp`` uses these figures. The specification
+       leaves open when the readout takes an entry, how long the ring reads
+       take, how many words the output holds beyond its
        FIFO, and when sticky bits and status fields follow their events. The
        model assumes that the readout takes an entry within 16 cycles of the
        first cycle in which it could, after the ring reads of the previous
@@ -98,9 +100,12 @@ feature is missing, and no data corruption or hang is known.
        most four words beyond its 64-word FIFO. Sticky bits and status fields
        are accepted within four cycles of their event, and the busy bit of
        ``STATUS`` as any value of ``busy_o`` in the eight cycles up to the
-       read. Busy, the queue level in ``STATUS``, drops on a full queue and
-       expiry near the ring's reach are judged only where these bounds decide
-       them, and an accept that may have met a full queue is settled by the
+       read. Busy is required in the cycle after such an accept, and while
+       the queue then holds the level, only where these bounds fix the
+       queue's occupancy exactly and no write of ``CTRL`` or ``BUSY_LEVEL``
+       completed in the four cycles before. Otherwise busy, the queue level
+       in ``STATUS``, drops on a full queue and expiry near the ring's reach
+       are judged only where these bounds decide them, and an accept that may have met a full queue is settled by the
        next header. The bound of three cycles a word is derived for
        strobes eight cycles apart. Strobes two cycles apart leave links 0 and
        1 no free ring cycle, so a fragment's reads of them wait until the
