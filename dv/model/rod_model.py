@@ -84,6 +84,12 @@ DELAY_REJOIN_HOLD = 2
 # cycles that a register read may lag the event that changes it
 READ_LAG = 16
 
+# cycles after a write of CTRL or BUSY_LEVEL in which the rise of busy after an accept is not judged
+BUSY_SETTLE = 24
+
+# the shortest orbit that ORBIT takes
+ORBIT_MIN = 16
+
 # cycles that the idle state of a bank may lag a change of the enable or the arm
 IDLE_LAG = 4
 
@@ -398,6 +404,8 @@ class RodModel:
         self.fast_strobes = deque(maxlen=FAST_STROBES_KEPT)
         self.link_busy_level = 10
         self.queue_busy_level = 12
+        self.busy_write_edge = None
+        self.busy_rise = None
         self.swap_evid = 0
         self.swap_armed = False
         self.active_bank = 0
@@ -655,6 +663,7 @@ class RodModel:
             for link, live in enumerate(event.live):
                 if live is not False:
                     self.pending[link].append(event)
+        self.busy_rise = self.rise_after_accept()
         self.follow_amp_min()
 
     def record_drop(self):
@@ -687,7 +696,54 @@ class RodModel:
             for position, event in enumerate(certain):
                 if position >= capacity or not self.window_written(event, link):
                     held.add(event.number)
+        held.update(event.number for event in self.unpassed_events())
         return upper, len(held)
+
+    # Entries leave the queue in order once every link has passed them, and no link passes a live
+    # entry before its window is written, so every queued event from the oldest such entry on is
+    # still in the queue.
+    def unpassed_events(self) -> list:
+        oldest = None
+        for link, queue in enumerate(self.pending):
+            waiting = self.first_unwritten(link, queue)
+            if waiting is not None and (oldest is None or waiting < oldest):
+                oldest = waiting
+        if oldest is None:
+            return []
+        return [event for event in self.events[oldest:] if event.queued is True]
+
+    def first_unwritten(self, link: int, queue) -> int | None:
+        for event in queue:
+            if event.live[link] is True and event.queued is True and not self.window_written(event, link):
+                return event.number
+        return None
+
+    # events that the link has certainly not passed, which count in its occupancy
+    def link_floor(self, link: int) -> int:
+        queue = self.pending[link]
+        waiting = self.first_unwritten(link, queue)
+        if waiting is None:
+            return 0
+        return sum(
+            1 for event in queue if event.number >= waiting and event.live[link] is True and event.queued is True
+        )
+
+    # (cycle, queue entries, links) in which busy_o and those bits of link_busy_o must be high,
+    # because the accept just taken brought the queue or an active link's occupancy to its level
+    def rise_after_accept(self):
+        if not self.enable or self.in_reset:
+            return None
+        if self.busy_write_edge is not None and self.edge - self.busy_write_edge < BUSY_SETTLE:
+            return None
+        links = set()
+        if self.link_busy_level:
+            for index, link in enumerate(self.links):
+                if link.active and self.edge > link.uncertain_until and self.link_floor(index) >= self.link_busy_level:
+                    links.add(index)
+        entries = len(self.unpassed_events())
+        if not links and entries < self.queue_busy_level:
+            return None
+        return self.edge + 1, entries, links
 
     # events of one link that can have left both its derandomizer and the accept queue
     def link_capacity(self) -> int:
@@ -1053,9 +1109,10 @@ class RodModel:
         link_busy = []
         for index in range(links):
             certain = sum(1 for event in self.pending[index] if event.live[index] is True and event.queued is True)
+            floor = max(certain - capacity, self.link_floor(index))
             if upper < self.link_busy_level:
                 link_busy.append(False)
-            elif self.link_busy_level and certain - capacity >= self.link_busy_level:
+            elif self.link_busy_level and floor >= self.link_busy_level:
                 link_busy.append(True)
             else:
                 link_busy.append(None)
@@ -1120,6 +1177,8 @@ class RodModel:
             if offset == REG_LINK_CTRL and (data >> 8) & 0xF != self.links[link].delay:
                 return self.delay_write_refused(link)
             return False
+        if offset == REG_ORBIT:
+            return (data & 0xFFF) < ORBIT_MIN
         if offset in REG_BANK_WINDOW:
             window = data & 0xF
             if not 5 <= window <= self.config.max_window:
@@ -1167,6 +1226,8 @@ class RodModel:
         if offset in (REG_CTRL, REG_SWAP_CTRL):
             self.follow_amp_min()
             self.idle_drop = (edge, [self.bank_idle(bank) for bank in (0, 1)])
+        if offset in (REG_CTRL, REG_BUSY_LEVEL):
+            self.busy_write_edge = edge
         if offset == REG_CTRL:
             enable = bool(data & 1)
             self.enable = enable

@@ -133,6 +133,7 @@ class Bench:
         self.busy_version = None
         self.busy_expected = None
         self.busy_checks = 0
+        self.busy_rise_checks = 0
         self.link_busy_seen = [0] * config.links
         self.pulsed = 0
 
@@ -452,6 +453,7 @@ class Bench:
             model.write(transfer.address, transfer.data)
 
     def check_busy(self, busy: int, link_busy: int):
+        self.check_busy_rise(busy, link_busy)
         if self.busy_version != self.model.version:
             self.busy_version = self.model.version
             self.busy_expected = self.model.busy_expectation()
@@ -459,6 +461,20 @@ class Bench:
         self.judge_busy("busy_o", combined, busy)
         for link, expected in enumerate(per_link):
             self.judge_busy(f"link_busy_o[{link}]", expected, link_busy >> link & 1)
+
+    # an accept that brings the queue or an active link's occupancy to its busy level raises busy in the next cycle
+    def check_busy_rise(self, busy: int, link_busy: int):
+        rise = self.model.busy_rise
+        if rise is None or rise[0] != self.edge:
+            return
+        _, entries, links = rise
+        self.busy_rise_checks += 1
+        cause = f"the accept of edge {self.edge - 1} left {entries} queue entries and links {sorted(links)} at their busy level"
+        if not busy:
+            self.error(f"busy_o is low, although {cause}")
+        late = [link for link in sorted(links) if not link_busy >> link & 1]
+        if late:
+            self.error(f"link_busy_o of links {late} is low, although {cause}")
 
     def judge_busy(self, name: str, expected, seen: int):
         streak_value, streak = self.busy_streaks.get(name, (None, 0))
@@ -527,7 +543,8 @@ class Bench:
         lost = sum(link.lost_windows for link in model.links)
         self.dut._log.info(
             f"{model.fragments_seen} fragments checked, {len(self.timing.issued)} accepts, "
-            f"{len(self.timing.vetoed)} vetoed by busy, {self.busy_checks} busy checks, {len(problems)} problems"
+            f"{len(self.timing.vetoed)} vetoed by busy, {self.busy_checks} busy checks, "
+            f"{self.busy_rise_checks} busy rises, {len(problems)} problems"
         )
         self.dut._log.info(
             f"raw channels {shipped} shipped and {dropped} dropped, {lost} windows lost, left open to the design: "
