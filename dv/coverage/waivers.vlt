@@ -9,10 +9,10 @@ coverage_off -file "*/dv/coverage/*"
 coverage_off -file "*/rtl/sch_pkg.sv" -lines 79-101  // function automatic int unsigned sch_samples_w(sch_cfg_t cfg);
 
 // the APB state takes only the three values of apb_state_e
-coverage_off -file "*/rtl/sch_regs.sv" -lines 528  // default: state <= ApbIdle;
+coverage_off -file "*/rtl/sch_regs.sv" -lines 530  // default: state <= ApbIdle;
 
 // a link word is written only when it is writable, and every writable word has its own item
-coverage_off -file "*/rtl/sch_regs.sv" -lines 643  // default: ;
+coverage_off -file "*/rtl/sch_regs.sv" -lines 645  // default: ;
 
 // the pending state takes only the three values of pend_state_e
 coverage_off -file "*/rtl/sch_feeder.sv" -lines 106  // default: pend_state_q <= PendEmpty;
