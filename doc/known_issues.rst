@@ -71,9 +71,11 @@ feature is missing, and no data corruption or hang is known.
    * - Jet trigger processor: layout of the units not complete
        (``make jtp-pnr`` fails)
      - The block is laid out unit by unit, because its default build
-       synthesizes to 207,028 cells. The timing unit with the accept queue
-       and the sorter pass. The first run of the registers at 16 links (53,893 cells)
-       stopped at pin placement, because their 6,872 ports do not fit the
+       synthesizes to 203,677 cells. The timing unit with the accept queue
+       and the sorter pass, laid out from the RTL and constraints as they
+       stand. The runs of the other units below were made before the input
+       driving cell and the timed reset release. The first run of the
+       registers at 16 links (53,893 cells) stopped at pin placement, because their 6,872 ports do not fit the
        edge of a die sized by the cells. They are now laid out at the 8-link
        build with a larger die and have no result of that build yet. Tower
        prep stopped at pin placement for the same reason (7,416 ports), and

@@ -239,19 +239,22 @@ wrappers are built with ``SCH_ASAP7_MACROS`` defined, so they instantiate the
 platform's macros, which synthesis sees as black boxes from their Liberty
 files. OpenSTA then checks setup at the slow corner against the 3.125 ns clock
 of ``syn/constraint.sdc``, with inputs and outputs constrained at 20% of the
-period. Before placement the clock is ideal and nets carry wire-load
-estimates only, so every slack below is an estimate. Only data pins are
-timed, because the reset net is not yet buffered.
+period and 4 fF on every output. Before placement the clock is ideal and nets
+carry wire-load estimates only, so every slack below is an estimate.
 
-Synthesis leaves every net on the gate that drives it, and the crossing tick
-of the trigger synchronizer reaches about 90 loads through one gate. The
-timing is therefore reported twice: as synthesized, and after
-``repair_design`` has put buffer trees on nets of more than 24 loads, as the
-flow does after placement. ``make synth`` passes on the second figure and
-reports both.
+Synthesis leaves every net on the gate that drives it, so the crossing tick of
+the trigger synchronizer and the synchronized reset each reach thousands of
+pins through one gate. The timing is therefore reported twice: as
+synthesized, and after ``buffer_ports`` and ``repair_design -pre_placement``
+have put buffer trees on the ports and on nets of more than 24 loads, as the
+flow does in placement. Without placement, ``repair_design`` alone finds these
+nets but inserts no buffer. On the buffered design the release of the reset
+is timed as well, recovery at the slow corner and removal at the fast corner.
+``make synth`` passes when setup after buffering, recovery and removal all have
+no negative slack, and it reports every figure.
 
-``make synth`` synthesizes and times the whole block in about 35 minutes on
-eight shared cores, 22 of them in Yosys. ``make synth-units`` synthesizes each
+``make synth`` synthesizes and times the whole block in about 29 minutes on
+eight shared cores, 16 of them in Yosys. ``make synth-units`` synthesizes each
 unit as its own top at the default configuration and times it with the same
 constraints.
 
@@ -261,18 +264,21 @@ Full build
 ==================================  ===========
 Figure (``make synth``)             Result
 ==================================  ===========
-Standard cells                      687,137
-Flops                               59,112
+Standard cells                      710,946
+Flops                               60,331
 Macros                              148
-Standard cell area                  85,316 um^2
+Standard cell area                  88,366 um^2
 Macro area                          96,875 um^2
-Worst setup slack, as synthesized   +299.2 ps
-Worst setup slack, buffered         +1,404.6 ps
+Worst setup slack, as synthesized   +1,314.6 ps
+Worst setup slack, buffered         +1,174.0 ps
 Total negative slack                0 ps
+Worst recovery slack, buffered      +2,857.6 ps
+Worst removal slack, buffered       +86.7 ps
 ==================================  ===========
 
-The RAM wrappers no longer keep their last read word in flops, which took out
-10,620 flops and 40,746 cells against the previous run of ``make synth``.
+The worst recovery path ends in a link ingress (``written_xing_o`` of link
+11) and the worst removal path in the registers. Removal is measured here with
+an ideal clock, so only a layout of the whole block would settle its margin.
 
 Every array over 4,096 bits is held in macros, as listed below. ``make synth``
 lists the largest arrays left in flops and fails if one of them holds more
@@ -315,27 +321,26 @@ largest fanout of the worst path as synthesized.
 =====================  =============  ========  =====  ======
 Unit                   Synthesized    Buffered  Depth  Fanout
 =====================  =============  ========  =====  ======
-Trigger synchronizer   +1,324.9       +1,939.8  4      93
-Accept queue           +2,050.2       +2,271.0  15     83
-Link ingress           +781.9         +1,404.6  14     93
-Event builder          +806.8         +2,044.7  14     93
-Scheduler              +1,636.9       +1,636.9  39     10
-Feeder                 +2,665.8       +2,665.8  9      10
-Filter, energy         +1,948.0       +1,948.0  28     10
-Filter, MAC            +1,877.6       +1,877.6  29     10
-Filter, phase          +2,135.4       +2,135.4  26     10
-Filter, quality        +1,862.6       +1,862.6  31     10
-Coefficient store      +2,579.6       +2,581.6  5      13
-Packer                 +2,142.2       +2,142.2  22     10
-Output arbiter         +299.2         +1,533.0  27     93
-Registers              +794.0         +1,637.2  12     93
+Trigger synchronizer   +1,321.2       +1,212.6  41     16
+Accept queue           +1,508.2       +1,880.9  23     102
+Link ingress           +1,314.6       +1,174.0  32     10
+Event builder          +1,480.8       +1,354.9  36     16
+Scheduler              +1,718.2       +1,595.1  34     10
+Feeder                 +2,676.4       +2,618.0  8      10
+Filter, energy         +1,934.8       +1,803.2  28     10
+Filter, MAC            +1,844.7       +1,804.7  29     10
+Filter, phase          +2,123.0       +1,977.8  25     10
+Filter, quality        +1,858.2       +1,699.7  28     10
+Coefficient store      +2,579.6       +2,572.5  5      13
+Packer                 +2,085.7       +2,013.4  22     10
+Output arbiter         +1,830.6       +1,745.0  32     10
+Registers              +1,606.7       +1,468.7  23     10
 =====================  =============  ========  =====  ======
 
-Setup is met everywhere, and no path has been changed for timing. The paths
-below +1,200 ps as synthesized all pass the crossing tick. The output
-arbiter's two-stage pick alone has more than +1,200 ps in
-``make synth-unit-sch_out_arbiter``. Hold, routed wires and clock skew are
-checked only in the layout below.
+Setup is met everywhere, and no path has been changed for timing. Buffering
+takes up to 160 ps from a path, because the trees that it builds add their
+delay, and the accept queue gains because its 102-load net is split. Hold,
+routed wires and clock skew are checked only in the layout below.
 
 Layout
 ------
@@ -343,7 +348,7 @@ Layout
 The block is laid out unit by unit, because no build of the whole block fits
 a layout run on the build machine. At its layout build (4 links, 6 channels,
 a maximum window of 5, 10-bit samples, one pipeline, 64-word record and raw
-FIFOs) the block synthesizes to 300,310 cells in ``make synth-layout``, while a
+FIFOs) the block synthesizes to 299,832 cells in ``make synth-layout``, while a
 machine with 24 GB routes about 60,000 cells, and a run of that size takes
 about 18 GB. The filter pipeline alone is about 123,000 cells at this size, so
 no smaller configuration brings the whole block within reach.
@@ -389,9 +394,13 @@ The check script fails when a report, log or section that it reads is
 missing. It reads the routed design and its parasitics for the die, cells,
 macros, utilization, routed nets and the slack at each corner, the router's log
 and DRC report, the congestion table of global routing and the timing sections
-of ``6_finish.rpt``. A layout passes when every signal net is routed, the
-router reports no DRC violation, global routing has no overflow and no setup
-or hold slack is negative at the slow (WC) or the fast (BC) corner.
+of ``6_finish.rpt``. It times setup with 4 fF on every output and hold with
+the outputs unloaded, and it times the recovery and removal of every flop with
+an asynchronous clear at both corners, failing when a unit with such flops has
+no timed recovery or removal check. A layout passes when every signal net is
+routed, the router reports no DRC violation, global routing has no overflow
+and no setup, hold, recovery or removal slack is negative at the slow (WC) or
+the fast (BC) corner.
 
 Unit results
 ~~~~~~~~~~~~
@@ -466,6 +475,19 @@ like the block's, so every port delay carries a clock insertion delay of
 150 ps, which is the routed fast-corner insertion delay of the output arbiter
 (143 ps). The same 150 ps are the ideal clock latency before the clock tree is
 built, so timing before placement is the same as with no latency at all.
+Every input is driven by a ``BUFx2_ASAP7_75t_R``.
+
+The constraints set no load on the outputs, because any load there (1 or
+4 fF, for setup alone or for both checks) made hold repair of the scheduler
+unit stop at the resizer's limit of 552 buffers on its registered outputs in
+clock tree synthesis, where the unloaded outputs need 82. The timing step of
+``make synth`` and the layout check put 4 fF on every output for setup
+instead. Hold is checked with the outputs unloaded, which is the harder case.
+
+In the block tops ``rst_ni`` reaches only the reset synchronizer, and that
+path is not timed. A unit laid out alone takes ``rst_ni`` on the clear pin of
+every flop, so the release of its reset is timed from the port with the port
+delays above, as recovery and removal checks.
 
 A small unit laid out alone has a shallower tree, 65 ps at the fast corner
 for the feeder and 91 ps for the phase stage. Its registered outputs then
@@ -481,9 +503,9 @@ Whole block at the layout size
 
 ``make synth-layout`` synthesizes the whole layout build through the wrapper
 ``syn/sch_layout_top.sv``, for the gate-level runs below. Its last run, on
-the RTL as it stands, gave 300,310 cells, 32 of them macros (16
+the RTL as it stands, gave 299,832 cells, 32 of them macros (16
 ``fakeregfile_64x64``, 8 ``fakeram_256x64``, 4 ``fakeram7_256x256``, 4
-``fakeram7_256x32``), and 60,580 um2 of area. In an earlier run the filter
+``fakeram7_256x32``), and 60,552 um2 of area. In an earlier run the filter
 pipeline was about 123,000 cells (energy
 31,651, multiply-accumulate 26,810, quality 49,064, phase with the reciprocal
 16,057) and the four derandomizers held in flops were about 54,000.
@@ -529,22 +551,21 @@ in the 200 cycles that follow the two-cycle release of the reset
 synchronizer. The macro models see unknown controls only in the three cycles
 before reset.
 
-The netlist of these runs, from the RTL as it stands, has 300,310 cells, 32
-of them macros, and 60,580 um2 of area. ``make synth-layout`` took 10 minutes
+The netlist of these runs, from the RTL as it stands, has 299,832 cells, 32
+of them macros, and 60,552 um2 of area. ``make synth-layout`` took 5 minutes
 on a machine shared with two layout runs and the test suite.
 
 =============  =========  =============================================  ======
 Target         Tool       Result                                         Time
 =============  =========  =============================================  ======
-gl-reset       Icarus     pass, every control output known               2 min
-gl-test        Verilator  pass, 60 accepts, 240 fragments equal to the   14 min
+gl-reset       Icarus     pass, every control output known               1 min
+gl-test        Verilator  pass, 60 accepts, 240 fragments equal to the   10 min
                           model, 0 problems                              (1)
 =============  =========  =============================================  ======
 
-(1) Verilator, the compiler and the test. The flattened netlist came from an
-earlier attempt on the same netlist, whose compile at ``-Os`` was stopped.
+(1) Flattening, Verilator, the compiler and the test.
 
-Flattening the netlist takes about 7.5 minutes with a peak of 7.1 GB, and
+Flattening the netlist takes about 3 to 8 minutes with a peak of 7 GB, and
 Verilator about 8 minutes and 5.3 GB. The model is compiled without
 optimization on every core, because at ``-Os`` two compiler jobs had built
 10 of its 145 files after 35 minutes. The test itself ran for 74 seconds.

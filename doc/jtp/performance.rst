@@ -56,50 +56,51 @@ Synthesis and timing
 
 ``make jtp-synth`` synthesizes the default build in the stock ASAP7 flow and
 times it at the slow corner at 320 MHz, before placement, as the readout
-engine's ``make synth`` does. It was run once, on the RTL before the last
-change to the timing unit (the bounded test of accepts against the first
-processed crossing, 14 lines).
+engine's ``make synth`` does, with setup after buffering and the recovery and
+removal of the buffered reset. The run took 7 minutes.
 
 ==================================  ==============================================
 Figure (``make jtp-synth``)          Result
 ==================================  ==============================================
-Standard cells                      207,028
-Flops                               26,425
+Standard cells                      203,677
+Flops                               26,665
 Macros                              32 ``fakeram_256x128`` (tower rings),
                                     4 ``fakeram7_256x256`` (record ring),
                                     2 ``fakeregfile_64x64`` (output FIFO)
-Standard cell area                  27,026 um^2
+Standard cell area                  26,647 um^2
 Macro area                          56,584 um^2
-Worst setup slack, as synthesized   +1,584.7 ps
-Worst setup slack, buffered         +1,755.3 ps
+Worst setup slack, as synthesized   +1,454.4 ps
+Worst setup slack, buffered         +1,679.7 ps
 Total negative slack                0 ps
+Worst recovery slack, buffered      +2,857.6 ps
+Worst removal slack, buffered       +87.7 ps
 ==================================  ==============================================
 
 The two banks' tower tables are 4,224 bits of flops, because tower prep reads
 24 entries of a table in every cycle. ``syn/jtp_config.mk`` exempts them from
 the flow's check on flop arrays over 4,096 bits with that reason.
 
-Worst path ending in each unit, as synthesized:
+Worst path ending in each unit, as synthesized and buffered:
 
-========================  ==========
-Unit                      Slack (ps)
-========================  ==========
-Link ingress              +1,584.7
-Tower ring macros         +2,499.0
-Timing                    +1,804.5
-Accept queue              +1,932.0
-Tower prep                +2,393.2
-Window engine             +2,097.7
-Sorter                    +2,598.8
-Sorter, cluster list      +2,374.3
-Sorter, jet list          +2,382.3
-Record stage              +2,767.9
-Record ring macros        +2,588.0
-Readout                   +2,205.4
-Output FIFO macros        +2,767.0
-Registers                 +1,755.3
-Top                       +2,216.9
-========================  ==========
+========================  ===========  ========
+Unit                      Synthesized  Buffered
+========================  ===========  ========
+Link ingress              +1,454.4     +1,770.6
+Tower ring macros         +2,498.4     +2,551.1
+Timing                    +1,779.1     +2,089.9
+Accept queue              +2,002.8     +1,956.3
+Tower prep                +2,333.4     +2,323.5
+Window engine             +2,115.6     +2,031.2
+Sorter                    +2,598.6     +2,557.9
+Sorter, cluster list      +2,378.8     +2,327.3
+Sorter, jet list          +2,381.2     +2,307.2
+Record stage              +2,767.9     +2,749.1
+Record ring macros        +2,588.0     +2,689.2
+Readout                   +2,066.7     +2,124.8
+Output FIFO macros        +2,747.4     +2,712.2
+Registers                 +1,764.1     +1,679.7
+Top                       +2,246.9     +2,206.4
+========================  ===========  ========
 
 No path needed a change of the RTL.
 
@@ -107,14 +108,14 @@ Layout
 ------
 
 The block is laid out unit by unit, because its default build synthesizes to
-207,028 cells and a build machine with 24 GB routes about 60,000.
+203,677 cells and a build machine with 24 GB routes about 60,000.
 ``make jtp-pnr`` runs the stock OpenROAD flow on ASAP7 at 320 MHz for each
 unit below, with the unit as its own top, from the one
 ``syn/jtp_config.mk`` (which takes the readout engine's ``syn/config.mk``) and
 ``syn/constraint.sdc``, and checks each run with the readout engine's
 ``syn/check_pnr.tcl`` against the same criteria: every net routed, no router
-DRC violation, no global route overflow and no negative setup or hold slack at
-WC or BC. ``make jtp-pnr-unit-<unit>`` lays out one unit in
+DRC violation, no global route overflow and no negative setup, hold, recovery
+or removal slack at WC or BC. ``make jtp-pnr-unit-<unit>`` lays out one unit in
 ``build/jtp-pnr/<unit>``. A unit is laid out at the default build (16 links,
 top-K 6) when it synthesizes to less than about 50,000 cells, and at the
 8-link build otherwise.
@@ -140,23 +141,27 @@ edge.
 =========  ======  =====================================================================
 Unit       Cells   Result
 =========  ======  =====================================================================
-timing     13,060  pass: WC setup +1,079.9 ps, WC hold +88.8 ps, BC setup +1,519.1 ps,
-                   BC hold +22.5 ps, die 76.9 x 76.9 um, 1,762 um2 of cells
+timing     13,135  pass: WC setup +1,025.1 ps, WC hold +86.1 ps, BC setup +1,493.5 ps,
+                   BC hold +20.2 ps, recovery +2,218.9 ps (WC), removal +93.9 ps (WC),
+                   die 77.1 x 77.1 um, 1,767 um2 of cells
 regs       53,893  16 links: stopped at pin placement (6,872 pins on a die edge with
                    room for 6,376); no result of the 8-link build yet
 prep       14,104  stopped at pin placement (7,416 pins, room for 2,872); no second run
 record     5,951   stopped in clock tree synthesis, hold repair at its buffer limit with
                    -409 ps of hold on the data inputs of the ring macros
-sorter     20,635  pass: WC setup +1,597.4 ps, WC hold +89.0 ps, BC setup +2,074.0 ps,
-                   BC hold +17.3 ps, die 86.4 x 86.4 um, 2,318 um2 of cells
+sorter     20,606  pass: WC setup +1,670.3 ps, WC hold +96.6 ps, BC setup +2,043.5 ps,
+                   BC hold +18.2 ps, recovery +1,983.6 ps (WC), removal +96.6 ps (WC),
+                   die 86.4 x 86.4 um, 2,317 um2 of cells
 readout            started when the runs were stopped, no result
 ingress            no run
 window             no run
 =========  ======  =====================================================================
 
-Cells are those of the unit's synthesized netlist, except for the units that
-pass, whose count is that of the routed design without fillers and tap
-cells. Every run shares the machine with one other layout run and the test
+The timing unit and the sorter were laid out from the RTL and constraints as
+they stand, with the input driving cell and the timed reset release. The
+other results are from runs before those constraints. Cells are those of the
+unit's synthesized netlist, except for the units that pass, whose count is
+that of the routed design without fillers and tap cells. Every run shares the machine with one other layout run and the test
 suite, so the runs took from 10 minutes to over an hour and a half.
 
 Formal proofs
@@ -271,9 +276,9 @@ Gate-level simulation
 ``make jtp-synth-gl`` synthesizes the 8-link build (top-K 6) through
 ``syn/sch_jtp_build.sv`` in the stock ASAP7 flow, with the settings of ``make
 jtp-synth`` and no timing step. Its netlist (``1_2_yosys.v`` in
-``build/jtp-synth-gl``) has 148,852 cells, 22 of them macros (16
+``build/jtp-synth-gl``) has 148,961 cells, 22 of them macros (16
 ``fakeram_256x128``, 4 ``fakeram7_256x256``, 2 ``fakeregfile_64x64``), and
-53,111 um2 of area. The synthesis took 6 minutes on a machine shared with two
+53,125 um2 of area. The synthesis took 3 minutes on a machine shared with two
 layout runs and the test suite. ``make jtp-gl-test`` and ``make jtp-gl-reset`` simulate this
 netlist and fail when it is missing. They use the macro models of ``dv/gl/``
 and the simulators and cell models of the readout engine's gate-level runs.
@@ -304,7 +309,8 @@ jtp-gl-test    Verilator  pass, 773 records and 49 fragments equal to     5 min
                           the model, 0 problems
 =============  =========  ==============================================  =======
 
-Both ran on the netlist of the RTL with the jet position and joining changes.
+Both ran on the netlist of the RTL as it stands, with the busy rise in the
+cycle after an accept.
 The model of the flattened netlist is compiled without optimization on every
 core, and the test itself takes a few seconds. An earlier run compiled at
 ``-Os`` on two cores took 14 minutes and gave the same counts.

@@ -183,8 +183,9 @@ Details are in `doc/accuracy.rst`, `doc/performance.rst` and
 | Other links' latency with one bad link, output at 50% | within 20% | within 0.5% | `make isolation` |
 | Output shares with one bad link | within 5% of equal | within 0.16% | `make isolation` |
 | Scheduler shares, weights 2, 1, 1, 1, four links | within 5% of the weights | weight 2: 0.400 on one pipeline, 0.391 on two; weight 1: 0.196 to 0.207 on two | `make test` |
-| Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +299.2 ps as synthesized, +1,404.6 ps after buffering high-fanout nets, before the review fixes of the link ingress, trigger synchronizer, event builder and coefficient store | `make synth` |
-| Cells, flops, macros and area, full size | | 687,137 cells, 59,112 flops, 148 macros, 182,191 um^2 | `make synth` |
+| Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +1,314.6 ps as synthesized, +1,174.0 ps after buffering | `make synth` |
+| Reset release on the buffered reset net, full size, before placement | 0 or more | recovery +2,857.6 ps (WC), removal +86.7 ps (BC) | `make synth` |
+| Cells, flops, macros and area, full size | | 710,946 cells, 60,331 flops, 148 macros, 185,241 um^2 | `make synth` |
 | Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 5 of 13 units pass from today's RTL (scheduler, link ingress, feeder, packer, quality stage), the trigger synchronizer passed on its RTL before the early-accept rule, the phase stage misses hold by 3.8 ps at BC in its one run, the multiply-accumulate stage was stopped in routing, 5 units have no routed result | `make pnr` |
 | Top-level test on the synthesized layout netlist | pass | pass in Verilator on the netlist of today's RTL, random traffic at the smallest build, 240 fragments bit-exact | `make gl-test` |
 | Control outputs after reset from x | known | every control output known in reset and 200 cycles after, in Icarus, on the same netlist | `make gl-reset` |
@@ -197,7 +198,7 @@ maximum window of 9.
 
 The block is laid out unit by unit, each unit alone at the layout build (4
 links, 6 channels, maximum window 5, 10-bit samples, one pipeline), because
-the whole layout build synthesizes to 300,310 cells and a build machine with 24 GB routes about 60,000.
+the whole layout build synthesizes to 299,832 cells and a build machine with 24 GB routes about 60,000.
 `make synth-layout` synthesizes the whole layout build, and its netlist is the
 one that `make gl-test` and `make gl-reset` simulate. The results of each unit
 are in `doc/performance.rst`.
@@ -212,15 +213,16 @@ Details are in `doc/jtp/performance.rst` and `doc/coverage.rst`.
 | Readout at 1 MHz with tower readout, 99.9th percentile | 200 cycles | 89 cycles over 2,596 accepts, longest 94 | `make jtp-rate` |
 | Busy at 1 MHz | none | none | `make jtp-rate` |
 | Isolation: one link erroring then quarantined, output at 50% | records equal the model with the link zeroed, latency unchanged, no accept lost | met: 80,042 records equal to the model, latency 27 cycles before and after, 2,035 of 2,035 accepts whole | `make jtp-isolation` |
-| Setup slack at 320 MHz, slow corner, default build, before placement | 0 or more | +1,584.7 ps as synthesized, +1,755.3 ps after buffering, before the review changes of the readout, timing, register and link ingress units | `make jtp-synth` |
-| Cells, flops, macros and area, default build | | 207,028 cells, 26,425 flops, 38 macros, 83,610 um^2 | `make jtp-synth` |
+| Setup slack at 320 MHz, slow corner, default build, before placement | 0 or more | +1,454.4 ps as synthesized, +1,679.7 ps after buffering | `make jtp-synth` |
+| Reset release on the buffered reset net, default build, before placement | 0 or more | recovery +2,857.6 ps (WC), removal +87.7 ps (BC) | `make jtp-synth` |
+| Cells, flops, macros and area, default build | | 203,677 cells, 26,665 flops, 38 macros, 83,231 um^2 | `make jtp-synth` |
 | Records and fragments against the model | bit-exact | bit-exact in every top-level test, at 16/6, 8/4, 16/8, 8/8, 16/4, 10/5, 12/7 and 14/5 links/top-K | `make test` |
 | Formal proofs (top-K merge, accept queue, readout) | proved | merge and accept queue by unbounded induction, readout by induction except the take order, which is bounded to 16 cycles | `make formal` |
 | Line and branch coverage of the RTL, cover points | 90%, every point | 99.7% of lines, 97.8% of branches, 47 of 47 cover points | `make coverage` |
 | Top-level test on the synthesized 8-link netlist | pass | pass in Verilator, 773 records and 49 fragments equal to the model | `make jtp-gl-test` |
 | Control outputs after reset from x, 8-link netlist | known | every control output known in reset and 200 cycles after, in Icarus | `make jtp-gl-reset` |
 | Mutants caught | 30, at most 2 waived | 29 killed, 1 waived (a row that did not build was replaced) | `make mutants` |
-| Layout of each unit alone, default build or 8 links | every net routed, no DRC, no negative slack at WC and BC | 2 of 8 units pass (timing with the accept queue, sorter); the registers and tower prep stopped at pin placement, the record stage in clock tree synthesis, 3 units have no result | `make jtp-pnr` |
+| Layout of each unit alone, default build or 8 links | every net routed, no DRC, no negative slack at WC and BC | 2 of 8 units pass (timing with the accept queue, sorter), both with today's RTL and constraints, reset release timed; the registers and tower prep stopped at pin placement and the record stage in clock tree synthesis in earlier runs, 3 units have no result | `make jtp-pnr` |
 
 The jet trigger processor is not released as 1.0. Its jet position and
 joining fixes, coverage, proofs and both gate-level targets have passed, but
