@@ -476,5 +476,67 @@ specification alone.
 
 A limit written below the score of a quarantined link whose clean run
 already reaches the rejoin count was also worked through. The specification
-already states that a strobe whose row sets a cause does not rejoin the link,
-and the RTL and the model follow it, so nothing changed.
+states that a strobe after whose row a cause's condition holds does not rejoin
+the link, and the RTL and the model follow it, so nothing changed.
+
+Faults in the busy timing, the orbit length and the constraints
+---------------------------------------------------------------
+
+These faults were found by directed runs of the released design and its
+constraints. The jet trigger processor's busy fault is row 22 of its own
+design review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 36
+     - Queue busy level 12, and accepts 1 to 12 each in the last cycle of a
+       crossing. ``busy_o`` rose three cycles after accept 12, in the next
+       crossing, so a trigger that stops four crossings after busy sent
+       accept 13 before busy and four more after it. Accept 17 found the
+       queue full and was lost.
+     - high
+     - ``busy_o`` and each bit of ``link_busy_o`` rise in the cycle after the
+       accept that brings the queue or a link's occupancy to its level. The
+       specification gives the trigger's allowance as 16 less the queue busy
+       level accepts from the rise of busy.
+     - ``test_top_busy_allowance``, ``test_link_unit::test_trigger_sync``,
+       assertions in ``sch_trigger_sync`` and ``sch_event_builder``
+   * - 37
+     - ``ORBIT`` = 4 and a link with an arrival delay of 9. The link ingress
+       adds the orbit once when B < D, which is (B - D) mod orbit only while
+       the orbit is at least D, so every row of the link was BCID-mismatched
+       and the link was quarantined.
+     - medium
+     - A write of ``ORBIT`` below 16 is refused, so every orbit is at least
+       every arrival delay.
+     - ``test_top_orbit_short``, assertion in ``sch_regs``
+   * - 38
+     - Every unit layout takes ``rst_ni`` on the clear pin of every flop,
+       but the constraints had a false path from it, and ``make synth``
+       turned recovery and removal checks off, so the release of the reset
+       was timed in no run. Before placement ``repair_design`` found the
+       fanout of the reset nets and inserted no buffer.
+     - medium
+     - The false path is kept only in the block tops, where ``rst_ni``
+       reaches only the reset synchronizer. The unit layouts time recovery
+       and removal from the port, and ``make synth`` times them after
+       ``buffer_ports`` and ``repair_design -pre_placement`` have built the
+       buffer trees. Both checks fail on a negative or missing result.
+     - ``make pnr-unit-<unit>``, ``make synth``, ``make jtp-synth``
+   * - 39
+     - The driving cell of the inputs and the load of the outputs had been
+       dropped from the constraints without a reason, so every port was timed
+       with an ideal input transition and into no load.
+     - low
+     - The inputs are driven by ``BUFx2_ASAP7_75t_R``. The outputs carry
+       4 fF for setup in the timing checks, because any load in the
+       constraints stalled hold repair of the scheduler unit at the
+       resizer's buffer limit.
+     - ``make pnr-unit-<unit>``, ``make synth``, ``make jtp-synth``

@@ -52,6 +52,31 @@ feature is missing, and no data corruption or hang is known.
        through the model's check that no fragment that is not window-lost
        reads a row written after an irregular strobe that followed its
        accept, never through shifted samples.
+   * - Busy judged in part (testbench)
+     - The top-level benches of both blocks require ``busy_o`` in the cycle
+       after the accept that brings the queue to its busy level only where
+       the model knows the queue's occupancy exactly, and skip the check for
+       24 cycles (readout engine) or four (jet trigger processor) after a
+       write of ``CTRL`` or ``BUSY_LEVEL``. A rise of the readout engine's
+       busy caused by full derandomizers is judged only after 24 steady
+       cycles, and the fall of busy is judged only within the same bounds.
+       The timing model of ``dv/tb`` stops accepts four crossings after busy
+       rises, which equals the allowance only at the default queue busy level
+       of twelve. The busy allowance tests use their own trigger, which
+       follows the allowance at every level they set.
+   * - Output load in the timing checks only
+     - ``syn/constraint.sdc`` sets no load on the outputs, because any load
+       there made hold repair of the scheduler unit stop at the resizer's
+       buffer limit in clock tree synthesis. The layout flow therefore
+       optimizes the outputs unloaded, and ``syn/check_pnr.tcl`` and
+       ``syn/timing.tcl`` time setup with 4 fF on every output.
+   * - Reset release of the whole block timed before placement only
+     - Recovery and removal of the synchronized reset are timed on the whole
+       block only by ``make synth`` and ``make jtp-synth``, with an ideal
+       clock and estimated wires (removal +86.7 ps and +87.7 ps). Each unit
+       layout times the release from its own reset port. No layout of a whole
+       block has been made, so the routed reset tree from the synchronizer to
+       every flop is not timed.
    * - Layout of the units not complete (``make pnr`` fails)
      - The whole block is laid out unit by unit, because its layout build
        (4 links, 6 channels, W = 5, one pipeline) synthesizes to about

@@ -267,3 +267,30 @@ changes, and rows 17 to 21 were found in the review.
        then position.
      - ``test_jtp_top_jet_position``,
        ``test_jtp_proc_unit`` (``proc_saturated_block_centre``)
+
+Busy timing
+-----------
+
+This fault was found by a directed run of the released design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - ``ALIGN`` 15, output stopped, accepts 1 to 12 in the last cycle of
+       consecutive crossings and the thirteenth in the strobe cycle of the
+       next. ``busy_o`` rose two cycles after the thirteenth, and four more
+       accepts within four crossings of it filled the queue, so the
+       seventeenth was lost.
+     - high
+     - ``busy_o`` rises in the cycle after the accept that brings the queue
+       to its busy level. The specification gives the trigger's allowance as
+       16 less the queue busy level accepts from the rise of busy.
+     - ``test_jtp_top_busy_allowance``, ``test_jtp_front_unit``
+       (``timing_busy_allowance``), assertions in ``sch_jtp_timing``
