@@ -81,18 +81,16 @@ feature is missing, and no data corruption or hang is known.
      - The whole block is laid out unit by unit, because its layout build
        (4 links, 6 channels, W = 5, one pipeline) synthesizes to about
        300,000 cells and the build machine routes about 60,000. Of the 13
-       units the scheduler, the link ingress, the feeder, the packer and the
-       quality stage pass from the RTL as it stands. The trigger
-       synchronizer passed on its RTL from before the rule for accepts before
-       the first strobe and has not been laid out since. The phase stage
-       misses hold at the fast corner by 3.8 ps on its registered output
-       ``valid_o`` (``make pnr-unit-phase``), in its one run, made with the
-       former hold margin of 20 ps. The multiply-accumulate stage was stopped
-       in detailed routing in its one run. The registers were in detailed
-       routing when the last runs were stopped. The output arbiter, the
-       coefficient store, the event builder and the energy stage have no
-       routed result of their current RTL. An earlier layout of the whole
-       layout build stopped in clock tree synthesis.
+       units the scheduler, the link ingress, the feeder, the packer, the
+       phase stage, the registers and the trigger synchronizer pass from the
+       RTL and constraints as they stand. The event builder was still in
+       detailed routing when the runs were stopped. The quality stage passed
+       before the input driving cell and the timed reset release and has not
+       been laid out since. The multiply-accumulate stage was stopped in
+       detailed routing in its one run. The output arbiter, the coefficient
+       store and the energy stage have no routed result of their current
+       RTL. An earlier layout of the whole layout build stopped in clock
+       tree synthesis.
    * - Jet trigger processor: layout of the units not complete
        (``make jtp-pnr`` fails)
      - The block is laid out unit by unit, because its default build

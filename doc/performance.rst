@@ -405,65 +405,53 @@ the fast (BC) corner.
 Unit results
 ~~~~~~~~~~~~
 
-Each routed result below is read by ``make pnr-check-<unit>``. Cells are the
-standard cells of the routed design without fillers and tap cells, and the
-area is that of the standard cells and macros. Slack is the worst at each
-corner in picoseconds, from the routed design with its extracted parasitics.
-Every routed unit has all its nets routed, no router DRC violation and no
-global route overflow. Every unit ran with a hold margin of 50 ps except the
-phase stage, whose one run used 20 ps.
+Each routed result below is read by ``make pnr-check-<unit>`` and passes it.
+Cells are the standard cells of the routed design without fillers and tap
+cells, and the area is that of the standard cells and macros. Slack is the
+worst at each corner in picoseconds, from the routed design with its
+extracted parasitics, and recovery and removal are the worst of both
+corners. Every unit below has all its nets routed, no router DRC violation and
+no global route overflow, and was laid out from the RTL and constraints as
+they stand, with a hold margin of 50 ps.
 
-==========  ======  ======================  ==========  ========  =======  ========  =======  ===========
-Unit        Cells   Macros                  Area (um2)  WC setup  WC hold  BC setup  BC hold  Result
-==========  ======  ======================  ==========  ========  =======  ========  =======  ===========
-scheduler   3,151   none                    325         +1,475.5  +104.0   +1,975.6  +35.6    pass
-ingress     3,725   2 ``fakeram_256x64``    1,842       +1,441.0  +69.6    +1,679.0  +29.1    pass
-feeder      5,370   none                    750         +2,101.7  +99.0    +2,245.7  +30.2    pass
-packer      12,474  none                    1,833       +1,600.8  +85.5    +2,080.0  +19.6    pass
-sync        20,963  none                    2,467       +1,562.8  +89.8    +2,175.3  +15.6    earlier RTL
-quality     49,518  none                    5,429       +1,356.3  +88.9    +1,934.1  +23.3    pass
-phase       16,097  none                    1,989       +1,872.0  +56.0    +2,162.9  -3.8     hold missed
-==========  ======  ======================  ==========  ========  =======  ========  =======  ===========
+==========  ======  ======================  ==========  ========  =======  ========  =======  ========  =======
+Unit        Cells   Macros                  Area (um2)  WC setup  WC hold  BC setup  BC hold  Recovery  Removal
+==========  ======  ======================  ==========  ========  =======  ========  =======  ========  =======
+scheduler   3,155   none                    324         +1,458.4  +103.9   +1,965.4  +37.1    +2,108.1  +127.6
+ingress     3,664   2 ``fakeram_256x64``    1,837       +1,442.1  +69.5    +1,678.3  +28.1    +2,169.2  +89.2
+feeder      5,364   none                    749         +2,057.4  +98.8    +2,226.1  +29.8    +2,254.0  +107.1
+packer      12,388  none                    1,829       +1,661.5  +89.7    +2,077.5  +23.0    +2,185.7  +96.3
+phase       17,124  none                    2,063       +1,933.7  +87.9    +2,199.4  +25.5    +2,396.2  +114.4
+regs        19,636  none                    2,237       +752.9    +85.9    +1,332.9  +22.6    +1,664.9  +86.6
+sync        20,893  none                    2,465       +996.7    +83.2    +1,473.0  +19.9    +2,152.2  +91.5
+==========  ======  ======================  ==========  ========  =======  ========  =======  ========  =======
 
-The scheduler, the link ingress, the feeder and the packer were laid out from
-the RTL as it stands, the link ingress again after its changes for the first
-strobe and the rejoin test. The feeder's source has changed since only in its
-comments. The trigger synchronizer passed on its RTL from before the rule for
-accepts before the first strobe, and has not been laid out since.
 The synchronizer's count includes the hold buffers on its input paths, so it
-is well above the 11,703 cells of its synthesized netlist.
-The quality stage was synthesized from RTL that differs from today's only in
-package constants that it does not use. Its run was stopped once in
-detailed routing and resumed from its saved global routing.
+is well above the cells of its synthesized netlist. The registers' worst
+setup path, +752.9 ps at WC, is the lowest of the units.
 
-The phase stage misses hold at the fast corner by 3.8 ps on one endpoint
-(TNS -3.8 ps), its registered output ``valid_o``, which its 91 ps clock tree
-launches before the 150 ps of the port constraint (see Port timing below). It
-was laid out once, with the former hold margin of 20 ps and before its
-assertions changed, which do not reach the netlist.
+The event builder has no routed result, because its layout was still in
+detailed routing when these runs were stopped.
 
-The multiply-accumulate stage was stopped in detailed routing after about
-25 minutes, to free the machine for the test suite, and has no routed
-result. The output arbiter has no routed result of its current RTL. An
-earlier layout of it at the same size passed, through a wrapper that the unit
-build replaces and with the RAM wrappers that still held their read word:
-19,460 cells and 16 ``fakeregfile_64x64``, worst setup slack +1,294.7 ps at
-WC, worst hold slack +23.3 ps at BC, every net routed and no DRC violation.
-
-The registers were in detailed routing when the last runs were stopped, and
-the other units were not laid out. Their sizes as synthesized in
-``make synth-layout`` are below, with their submodules and macros counted as
-cells. They predate the latest changes of the event builder and the
-coefficient store.
+The other units were not laid out with these constraints. The quality stage
+passed in an earlier run (49,518 cells, WC setup +1,356.3 ps, BC hold
++23.3 ps), before the input driving cell and the timed reset release. The
+multiply-accumulate stage was stopped in detailed routing in its one run. An
+earlier layout of the output arbiter passed through a wrapper that the unit
+build replaces and with RAM wrappers that still held their read word (19,460
+cells, 16 ``fakeregfile_64x64``, WC setup +1,294.7 ps, BC hold +23.3 ps). The
+coefficient store and the energy stage have no layout. Their sizes as
+synthesized in an earlier ``make synth-layout`` are below, with their
+submodules and macros counted as cells.
 
 ==========  ======  ================================================
 Unit        Cells   Macros
 ==========  ======  ================================================
-regs        13,347  none
+output      19,460  16 ``fakeregfile_64x64``
 coef        19,589  4 ``fakeram7_256x256`` and 4 ``fakeram7_256x32``
-builder     20,325  none
 mac         26,810  none
 energy      31,651  none
+quality     49,518  none
 ==========  ======  ================================================
 
 Port timing
