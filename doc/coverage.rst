@@ -78,14 +78,14 @@ Results
 =======================  ======================  ======================  ===================
 Block                    Line points             Branch points           Cover points
 =======================  ======================  ======================  ===================
-Readout engine           1,484 of 1,486 (99.9%)  2,402 of 2,410 (99.7%)  35 of 35
-Jet trigger processor    1,310 of 1,314 (99.7%)  1,890 of 1,932 (97.8%)  47 of 47
+Readout engine           1,486 of 1,488 (99.9%)  2,405 of 2,414 (99.6%)  35 of 35
+Jet trigger processor    1,310 of 1,314 (99.7%)  1,894 of 1,936 (97.8%)  47 of 47
 Target                   90%                     90%                     every point
 =======================  ======================  ======================  ===================
 
 Both blocks' figures were measured in one ``bash .ci/run``, whose ``make ci``
 runs ``make test COVERAGE=1`` once for both blocks and then ``make coverage``.
-The suite gave 386 passed tests and 2 expected failures. The lists of points
+The suite gave 398 passed tests and 2 expected failures. The lists of points
 not reached below were read from earlier runs with the same collection, the
 readout engine's from its release run and the jet trigger processor's from
 ``dv/jtp/tests`` run alone with coverage, and were not read again from the
@@ -101,8 +101,9 @@ Readout engine
 
 Verilator's user figure is 64 of 69 (92.8%).
 
-The seven branch points that were not reached are listed below. Each is
-reached on another hierarchy path or is checker logic.
+The last run left two line points and nine branch points unreached. The
+seven branch points below were read from an earlier run. Each is reached on
+another hierarchy path or is checker logic.
 
 * In ``sch_filter_phase.sv`` the last arm of the phase clamp (``tau`` above
   ``PhaseMax``) is reached 72 times in the filter testbench but on neither

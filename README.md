@@ -158,8 +158,8 @@ SymbiYosys, eqy, Python 3.11 and cocotb 2.1, and for the targets outside
 | `make jtp-gl-test`, `make jtp-gl-reset` | the netlist of `make jtp-synth-gl`: one top-level test in Verilator, and reset from x in Icarus |
 
 Tests and mutants run `JOBS` at a time, the number of cores unless given.
-`bash .ci/run` took 67 minutes on eight cores that it shared with two layout
-runs: 386 tests passed and 2 are expected failures (listed in
+`bash .ci/run` took 38 minutes on eight cores that it shared with two layout
+runs: 398 tests passed and 2 are expected failures (listed in
 `doc/known_issues.rst`), the nine proofs passed, and the 60 mutants of both
 tables were caught, proved equivalent or waived as their tables say.
 
@@ -189,7 +189,7 @@ Details are in `doc/accuracy.rst`, `doc/performance.rst` and
 | Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 7 of 13 units pass from today's RTL and constraints with the reset release timed (scheduler, link ingress, feeder, packer, phase stage, registers, trigger synchronizer), the quality stage passed before the current constraints, the event builder was still routing when the runs were stopped, 4 units have no routed result | `make pnr` |
 | Top-level test on the synthesized layout netlist | pass | pass in Verilator on the netlist of today's RTL, random traffic at the smallest build, 240 fragments bit-exact | `make gl-test` |
 | Control outputs after reset from x | known | every control output known in reset and 200 cycles after, in Icarus, on the same netlist | `make gl-reset` |
-| Line and branch coverage of the RTL, cover points | 90%, every point | 99.9% of lines, 99.7% of branches, 35 of 35 cover points | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 90%, every point | 99.9% of lines, 99.6% of branches, 35 of 35 cover points | `make coverage` |
 | Formal proofs (FIFO, accept queue, builder, scheduler, output buffer and arbiter) | proved | 6 of 6 by unbounded induction | `make formal` |
 | Mutants caught | 30, at most 2 waived | 27 killed, 3 proved equivalent by eqy, none waived | `make mutants` |
 
