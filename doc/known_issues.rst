@@ -82,9 +82,9 @@ feature is missing, and no data corruption or hang is known.
        (4 links, 6 channels, W = 5, one pipeline) synthesizes to about
        300,000 cells and the build machine routes about 60,000. Of the 13
        units the scheduler, the link ingress, the feeder, the packer, the
-       phase stage, the registers and the trigger synchronizer pass from the
-       RTL and constraints as they stand. The event builder was still in
-       detailed routing when the runs were stopped. The quality stage passed
+       phase stage, the registers, the trigger synchronizer and the event
+       builder pass from the RTL and constraints as they stand. The quality
+       stage passed
        before the input driving cell and the timed reset release and has not
        been laid out since. The multiply-accumulate stage was stopped in
        detailed routing in its one run. The output arbiter, the coefficient

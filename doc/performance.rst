@@ -424,14 +424,12 @@ packer      12,388  none                    1,829       +1,661.5  +89.7    +2,07
 phase       17,124  none                    2,063       +1,933.7  +87.9    +2,199.4  +25.5    +2,396.2  +114.4
 regs        19,636  none                    2,237       +752.9    +85.9    +1,332.9  +22.6    +1,664.9  +86.6
 sync        20,893  none                    2,465       +996.7    +83.2    +1,473.0  +19.9    +2,152.2  +91.5
+builder     21,809  none                    3,043       +1,077.7  +87.4    +1,503.7  +16.2    +2,226.2  +102.7
 ==========  ======  ======================  ==========  ========  =======  ========  =======  ========  =======
 
 The synchronizer's count includes the hold buffers on its input paths, so it
 is well above the cells of its synthesized netlist. The registers' worst
 setup path, +752.9 ps at WC, is the lowest of the units.
-
-The event builder has no routed result, because its layout was still in
-detailed routing when these runs were stopped.
 
 The other units were not laid out with these constraints. The quality stage
 passed in an earlier run (49,518 cells, WC setup +1,356.3 ps, BC hold
@@ -440,18 +438,17 @@ multiply-accumulate stage was stopped in detailed routing in its one run. An
 earlier layout of the output arbiter passed through a wrapper that the unit
 build replaces and with RAM wrappers that still held their read word (19,460
 cells, 16 ``fakeregfile_64x64``, WC setup +1,294.7 ps, BC hold +23.3 ps). The
-coefficient store and the energy stage have no layout. Their sizes as
-synthesized in an earlier ``make synth-layout`` are below, with their
-submodules and macros counted as cells.
+coefficient store and the energy stage have no layout. The sizes of the
+units without a routed result, as synthesized in an earlier
+``make synth-layout``, are below, with their submodules and macros counted as
+cells.
 
 ==========  ======  ================================================
 Unit        Cells   Macros
 ==========  ======  ================================================
-output      19,460  16 ``fakeregfile_64x64``
 coef        19,589  4 ``fakeram7_256x256`` and 4 ``fakeram7_256x32``
 mac         26,810  none
 energy      31,651  none
-quality     49,518  none
 ==========  ======  ================================================
 
 Port timing

@@ -186,7 +186,7 @@ Details are in `doc/accuracy.rst`, `doc/performance.rst` and
 | Setup slack at 320 MHz, slow corner, full size, before placement | 0 or more | +1,314.6 ps as synthesized, +1,174.0 ps after buffering | `make synth` |
 | Reset release on the buffered reset net, full size, before placement | 0 or more | recovery +2,857.6 ps (WC), removal +86.7 ps (BC) | `make synth` |
 | Cells, flops, macros and area, full size | | 710,946 cells, 60,331 flops, 148 macros, 185,241 um^2 | `make synth` |
-| Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 7 of 13 units pass from today's RTL and constraints with the reset release timed (scheduler, link ingress, feeder, packer, phase stage, registers, trigger synchronizer), the quality stage passed before the current constraints, the event builder was still routing when the runs were stopped, 4 units have no routed result | `make pnr` |
+| Layout of each unit alone at the layout build | every net routed, no DRC, no negative slack at WC and BC | 8 of 13 units pass from today's RTL and constraints with the reset release timed (scheduler, link ingress, feeder, packer, phase stage, registers, trigger synchronizer, event builder), the quality stage passed before the current constraints, 4 units have no routed result | `make pnr` |
 | Top-level test on the synthesized layout netlist | pass | pass in Verilator on the netlist of today's RTL, random traffic at the smallest build, 240 fragments bit-exact | `make gl-test` |
 | Control outputs after reset from x | known | every control output known in reset and 200 cycles after, in Icarus, on the same netlist | `make gl-reset` |
 | Line and branch coverage of the RTL, cover points | 90%, every point | 99.9% of lines, 99.6% of branches, 35 of 35 cover points | `make coverage` |
