@@ -504,8 +504,8 @@ design review.
      - high
      - ``busy_o`` and each bit of ``link_busy_o`` rise in the cycle after the
        accept that brings the queue or a link's occupancy to its level. The
-       specification gives the trigger's allowance as 16 less the queue busy
-       level accepts from the rise of busy.
+       specification gives the trigger's allowance at a steady level as 16
+       less the queue busy level accepts from the rise of busy.
      - ``test_top_busy_allowance``, ``test_link_unit::test_trigger_sync``,
        assertions in ``sch_trigger_sync`` and ``sch_event_builder``
    * - 37

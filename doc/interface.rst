@@ -317,9 +317,12 @@ An accept sampled in cycle t that brings the accept queue to the queue busy
 level raises ``busy_o`` in cycle t + 1, wherever in its crossing the accept
 falls. An accept that brings an active link's occupancy to the link busy
 level raises that link's bit of ``link_busy_o``, and ``busy_o``, in cycle
-t + 1 as well. The trigger may send 16 less the queue busy level accepts
-(four at the default level), counted from the cycle in which ``busy_o`` rises
-and including it, and none of them finds the queue full.
+t + 1 as well. While the queue busy level is not lowered, the trigger may
+send 16 less the queue busy level accepts (four at the default level), counted
+from the cycle in which ``busy_o`` rises and including it, and none of them
+finds the queue full. After a write that lowers the level below the entries
+queued, the allowance is 16 less the entries queued in the cycle in which
+``busy_o`` rises.
 
 Scheduling
 ~~~~~~~~~~
@@ -859,5 +862,7 @@ Strobe that rejoins a link and a write of       the link rejoins and is quaranti
                                                 the rejoin, and the clean run goes on counting. The
                                                 link is not active in any cycle, so an accept in the
                                                 strobe's cycle or the next leaves it out
+Strobe that rejoins a link and a write of       the link is disabled, and its clean-since crossing
+``LINK_CTRL`` that clears the enable            keeps the value it had before the strobe
 Two accepts for the same crossing               both queued as separate events
 ==============================================  =========================================================

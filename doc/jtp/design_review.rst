@@ -290,7 +290,8 @@ This fault was found by a directed run of the released design.
        seventeenth was lost.
      - high
      - ``busy_o`` rises in the cycle after the accept that brings the queue
-       to its busy level. The specification gives the trigger's allowance as
-       16 less the queue busy level accepts from the rise of busy.
+       to its busy level. The specification gives the trigger's allowance at
+       a steady level as 16 less the queue busy level accepts from the rise
+       of busy.
      - ``test_jtp_top_busy_allowance``, ``test_jtp_front_unit``
        (``timing_busy_allowance``), assertions in ``sch_jtp_timing``

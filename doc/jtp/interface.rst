@@ -520,10 +520,14 @@ An accept sampled in cycle t that brings the queue to the queue busy level
 raises ``busy_o`` in cycle t + 1, wherever in its crossing the accept falls.
 An accept counts before a take in its own cycle, so with the queue one entry
 below the level such a pair can raise ``busy_o`` for one cycle.
-``busy_o`` follows the other conditions, and falls, within three cycles. The
-trigger may send 16 less the queue busy level accepts (four at the default
+An accept in the completing cycle of a ``BUSY_LEVEL`` write is judged
+against the level before the write. ``busy_o`` follows the other conditions,
+and falls, within three cycles. While the queue busy level is not lowered,
+the trigger may send 16 less the queue busy level accepts (four at the default
 level), counted from the cycle in which ``busy_o`` rises and including it,
-and none of them finds the queue full.
+and none of them finds the queue full. After a write that lowers the level
+below the entries queued, the allowance is 16 less the entries queued in the
+cycle in which ``busy_o`` rises.
 
 Registers
 ---------
